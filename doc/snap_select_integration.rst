@@ -1,0 +1,144 @@
+=============================
+snap-select integration guide
+=============================
+
+What an integrator needs to bring the block up. The specification
+(``snap_select_spec.rst``) is the reference for every rule below.
+
+Files and parameters
+====================
+
+``rtl/snap_select/snap_select.f`` lists the synthesizable sources in compile
+order (package, interfaces, units, top). ``rtl/snap_select/snap_select_checkers.f``
+adds the bound assertion checkers for simulation; synthesis never reads it.
+
+Set the parameters on ``snap_select``; illegal values stop elaboration:
+
+=============  =======  =====================
+parameter      default  legal values
+=============  =======  =====================
+N_INPUTS       8        2 .. 8
+N_OUTPUTS      16       1 .. 32
+SAMPLE_W       24       16 .. 32
+XFADE_LEN      64       1, 2, 4, .. 256
+AXI_DATA_W     32       32, 64
+AXI_ADDR_W     32       16 .. 64
+AXI_ID_W       1        1 .. 8
+=============  =======  =====================
+
+Clock, reset and samples
+========================
+
+* One clock, ``clk``, for audio and AXI; the block is timed for 300 MHz on
+  ASAP7 (see the README for the figure measured and the target that measured
+  it).
+* ``rst_n`` is synchronous, active low. Hold it for at least one clock. The
+  AXI slave must be reset with the block: a burst cut by reset is abandoned.
+* ``sample_tick`` is a one-clock pulse per sample, at least 64 clocks apart.
+  ``in_pcm`` must be valid in the tick cycle; it is sampled at that edge and
+  may change at any other time.
+* ``out_pcm`` changes one clock after the tick edge and holds until the next
+  sample: read it in the cycle where ``out_tick`` is high, or any later cycle
+  before the next ``out_tick``. The latency from the tick cycle to the output
+  is two clocks, on every output and during crossfades.
+
+After reset every output is 0 (muted) until the first take.
+
+Salvo layout
+============
+
+A salvo is ``N_OUTPUTS`` bytes at a byte address aligned to the bus width
+(4 bytes on a 32-bit bus, 8 on a 64-bit bus). Byte o drives output o:
+
+=====  =====================================================
+bits   meaning
+=====  =====================================================
+2:0    select: input index, must be below ``N_INPUTS``
+3      mute: output held at 0
+4      invert: saturating polarity invert
+7:5    reserved, must be 0
+=====  =====================================================
+
+Byte o sits at ``salvo_addr + o`` (little-endian lanes). A byte with a
+reserved bit set, or a select at or above ``N_INPUTS``, rejects the whole
+salvo, muted or not. Bytes of the last beat beyond ``N_OUTPUTS`` are not read
+for anything, so the salvo may be padded with any value.
+
+A salvo that would cross a 4 KB boundary is read in two bursts; everything
+else is one INCR burst of ``ceil(N_OUTPUTS / bytes per beat)`` beats.
+The block issues ``ARCACHE`` = 0011, ``ARPROT`` = 000, ``ARID`` = 0,
+``ARLOCK``, ``ARQOS`` and ``ARREGION`` = 0, and never writes (write channels
+idle, ``BREADY`` low).
+
+Fetch and take
+==============
+
+1. Pulse ``fetch`` for one clock with ``salvo_addr`` valid on that clock,
+   while ``fetch_busy`` is low. A ``fetch`` while ``fetch_busy`` is high is
+   ignored.
+2. Wait for ``fetch_done``. With ``salvo_err`` low, ``shadow_valid`` is now
+   high; with ``salvo_err`` high the salvo was rejected (AXI error response,
+   early or late ``RLAST``, unaligned address, bad byte) and the active table
+   is untouched.
+3. Pulse ``take`` for one clock. At the next ``sample_tick`` (not one on the
+   same clock as ``take``) the whole salvo becomes active and every changed
+   output starts its crossfade on the same sample; ``take_done`` pulses one
+   clock after that tick.
+
+A ``take`` may also be given during a fetch, for example on the clock after
+``fetch``: it is held, and applied on the first tick after ``fetch_done`` with
+``take_late``; if the salvo is rejected the held take is dropped and no
+``take_done`` follows. A ``take`` with no valid shadow and no fetch running
+is ignored.
+
+A ``fetch`` given while a take is still pending is accepted, but its AXI read
+waits until that take has been applied at the next tick, so the pending take
+uses the salvo it was given. Each take is applied once; repeated takes of the
+same shadow merge into one ``take_done``.
+
+Crossfade arithmetic
+====================
+
+Each output mixes up to three sources with integer weights that sum to
+``XFADE_LEN`` (L):
+
+::
+
+   y = (sum of value_k * c_k + L/2) >> log2(L)      arithmetic shift
+
+On a change, every non-target weight falls linearly from its start value
+``a`` as ``(a*(L-j) + L/2) >> log2(L)`` for sample j = 1 .. L after the take;
+the new source takes the remainder. The mix never overflows, so no
+saturation is applied after it. Invert is applied before the mix and
+saturates the most negative sample to positive full scale. Mute is source
+"silence" and fades like any other change.
+
+A take that arrives mid-crossfade restarts a full-length ramp from the
+current mix. Reversing to the previous source is exact. Only three takes
+that each change the same output within one crossfade force an *eviction*:
+the lightest of three live sources hands its weight to the heaviest, a step
+of at most a third of the difference between those two sources. Avoid it by
+spacing takes by ``XFADE_LEN`` samples.
+
+``XFADE_LEN`` = 1 is a hard cut on the sample after the take.
+
+Status outputs
+==============
+
+``fetch_done``, ``salvo_err``, ``take_done`` and ``take_late`` are one-clock
+pulses; ``fetch_busy``, ``shadow_valid`` and ``xfade_active`` are levels.
+All come from registers and are 0 during and after reset.
+
+Protocol obligations
+====================
+
+The bound checkers flag a violation of these in simulation; in hardware the
+block stays safe (no hang, no corruption of a table by a rejected salvo), but
+its behaviour is not specified beyond that.
+
+* ``sample_tick``, ``fetch`` and ``take`` are one-clock pulses; ticks are at
+  least 64 clocks apart.
+* No ``fetch`` while ``fetch_busy`` is high.
+* The AXI slave obeys AXI4: it ends each burst with ``RLAST`` within 256
+  beats and returns no data that was not requested. Beats that arrive while
+  no burst is open are not accepted (``RREADY`` is low).

@@ -1,0 +1,99 @@
+"""Builds a Verilator model with the bound checkers and runs cocotb tests on it.
+
+Every simulation of the project goes through run_cocotb so that all of them
+build with assertions on and start from random initial state on a fixed seed.
+"""
+
+import hashlib
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+TB_DIR = Path(__file__).resolve().parent
+RTL_LIST = REPO / "rtl" / "snap_select" / "snap_select.f"
+CHECKER_LIST = REPO / "rtl" / "snap_select" / "snap_select_checkers.f"
+
+# Random initial state of every register, repeatable through the seed.
+X_INIT_ARGS = ["--x-assign", "unique", "--x-initial", "unique"]
+DEFAULT_SEED = 1
+
+
+def read_filelist(path: Path) -> list[Path]:
+    """Source paths of a file list, relative to the repository root."""
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("//") and not line.startswith("#"):
+            files.append(REPO / line)
+    return files
+
+
+def design_sources() -> list[Path]:
+    """The whole design with every bound checker, for top-level tests."""
+    return read_filelist(RTL_LIST) + read_filelist(CHECKER_LIST)
+
+
+def unit_sources(*names: str) -> list[Path]:
+    """The package, the interfaces and the named RTL files (checker files included when named).
+
+    names are file stems under rtl/snap_select, for example "ss_take_ctrl", "ss_take_ctrl_checker".
+    """
+    shared = [p for p in read_filelist(RTL_LIST) if p.stem == "snap_select_pkg" or p.stem.endswith("_if")]
+    return shared + [REPO / "rtl" / "snap_select" / f"{name}.sv" for name in names]
+
+
+def build_root() -> Path:
+    return Path(os.environ.get("SS_BUILD_DIR", REPO / "build" / "sim"))
+
+
+def run_cocotb(
+    toplevel: str,
+    test_module: str,
+    parameters: dict | None = None,
+    extra_sources: list[Path] | tuple = (),
+    sources: list[Path] | None = None,
+    seed: int = DEFAULT_SEED,
+    testcase: str | None = None,
+    extra_env: dict | None = None,
+) -> None:
+    """Build toplevel (design, checkers and extra_sources) and run test_module on it.
+
+    sources defaults to design_sources(); unit tests pass unit_sources(...). One build
+    folder per test module, toplevel and parameter set, so that pytest-xdist with
+    --dist loadfile never builds the same folder twice at once.
+    Fails the calling pytest test unless at least one cocotb test ran and none failed.
+    """
+    parameters = dict(parameters or {})
+    key = ",".join(f"{name}={value}" for name, value in sorted(parameters.items()))
+    digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+    build_dir = build_root() / f"{test_module}_{toplevel}_{digest}"
+    sources = list(design_sources() if sources is None else sources) + [Path(p) for p in extra_sources]
+
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel=toplevel,
+        parameters=parameters,
+        build_args=["--assert", *X_INIT_ARGS, "-Wno-DECLFILENAME"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(TB_DIR), os.environ.get("PYTHONPATH", "")])}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        results_xml=str(build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"),
+        timescale=("1ns", "1ps"),
+    )
+    total, failed = get_results(results)
+    assert total > 0, f"{test_module}: no cocotb test ran"
+    assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers for snap-select, each with its reason.

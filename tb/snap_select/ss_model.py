@@ -1,0 +1,659 @@
+"""Reference model of snap-select, written from doc/snap_select_spec.rst.
+
+Bit-exact for source codes, saturating negation, the crossfade weights and the
+rounded mix; salvo parsing and the AXI burst plan; a cycle model of the take
+and fetch ordering. The testbench takes its expected values from here.
+
+API
+===
+
+Entries and source codes are 5-bit ints: bit 4 invert, bit 3 mute, bits 2:0 select.
+
+Params(n_inputs=8, n_outputs=16, sample_w=24, xfade_len=64, axi_data_w=32, axi_addr_w=32)
+    Frozen; raises ValueError outside the legal ranges. Derived properties: shift (S),
+    weight_w, half (L/2, 0 when L = 1), bytes_per_beat (BPB), beats (BEATS), salvo_bytes
+    (BEATS*BPB), sample_min, sample_max. hdl() gives the HDL parameter dict.
+
+SILENCE, ENTRY_MUTED, RESERVED_MASK, BOUNDARY_BYTES, MAX_BURST_BEATS
+sat_neg(value, sample_w) -> int
+entry_to_code(entry) -> int                    muted entries give SILENCE
+code_value(code, samples, sample_w) -> int     samples: signed int per input
+salvo_byte_ok(byte, n_inputs) -> bool
+salvo_reject_cause(data, params) -> str | None "reserved" or "select", first bad byte
+parse_salvo(data, params) -> list[int] | None  entries of outputs 0..N_OUTPUTS-1; bytes
+                                               past N_OUTPUTS are ignored; None if rejected
+plan_bursts(addr, params) -> list[(araddr, beats)] | None
+    one INCR burst, or two where the salvo crosses a 4 KB boundary; None if addr is not a
+    multiple of BPB. ARLEN of a burst is beats - 1.
+fetch_outcome(addr, salvo, params, responses=None) -> FetchOutcome
+    err, causes, entries, bursts (ARs issued), beats_accepted, for one fetch against a
+    memory holding salvo at addr; responses describe faulty R beats (RESP_* constants).
+
+XfadeModel(params)                             every output's three slots, reset state
+    tick(samples, new_entries=None) -> int64 array [n_outputs]
+        y(n) from this tick's samples and the weights in force for sample n; then applies
+        the take (new_entries: n_outputs entries) or advances running ramps by one step.
+        An output whose code a take leaves unchanged keeps its ramp running.
+    run(samples_2d, takes) -> int64 array [n_ticks, n_outputs]
+        samples_2d [n_ticks, n_inputs]; takes {tick index: entries applied at that tick}.
+    xfade_active -> bool                       the register after the last tick
+    active_entries -> list[int]                the active table after the last tick
+    slots(o) -> [(code, weight)] * 3           weights of the next sample
+    weights(o) -> (c0, c1, c2)                 weights of the next sample
+    target(o) -> int                           target slot
+    mix_view(o) -> (code_target, (code_lo, code_hi), (weight_lo, weight_hi))
+        what ss_mix_if presents for the next sample (other slots in slot order)
+    ramp_step(o) -> int                        j of the next sample; xfade_len when idle
+    ramp_start(o) -> ((a0, a1, a2), target, heaviest or None)
+        start weights of the last ramp after any eviction adjustment; heaviest is the
+        slot that received the evicted weight, None when the last ramp had no eviction
+
+OrderingModel()                                take/fetch ordering, reset state
+    clock(*, fetch, take, tick, fetch_done, salvo_err) -> EdgeResult
+        one call per rising edge with the values sampled there; fetch_done and salvo_err
+        are the block's pulses in the cycle before the edge.
+    EdgeResult: accepted, start, commit, late, fetch_busy, take_done, take_late,
+        shadow_valid (the last four: values in the cycle after the edge), take_action
+        ("pending", "merged", "held", "ignored" or None), fetch_ignored, held_dropped,
+        held_promoted.
+    shadow_valid_in_cycle(fetch_done, salvo_err) -> bool
+        shadow_valid the block shows in the cycle after the last edge, given the
+        fetch_done and salvo_err of that same cycle (shadow_valid rises with fetch_done,
+        before the model's next edge can see it).
+    reset(); properties pending, pending_late, held, fetch_waiting, in_fetch,
+        fetch_started, start_strobe, shadow_valid.
+    A fetch_done without a started fetch, or salvo_err without fetch_done, raises
+    OrderingViolation (an AssertionError).
+    A take on a fetch's accepting clock is held for the new salvo, even when a tick on
+    that clock applies a pending take; a take merged into a late pending take stays late.
+"""
+
+from __future__ import annotations
+
+from dataclasses import dataclass
+
+import numpy as np
+
+SILENCE = 0b01000
+ENTRY_MUTED = SILENCE  # reset value of the active table
+ENTRY_MASK = 0x1F
+RESERVED_MASK = 0xE0
+INVERT_BIT = 0x10
+MUTE_BIT = 0x08
+SELECT_MASK = 0x07
+N_SLOTS = 3
+BOUNDARY_BYTES = 4096
+MAX_BURST_BEATS = 256
+
+
+@dataclass(frozen=True)
+class Params:
+    n_inputs: int = 8
+    n_outputs: int = 16
+    sample_w: int = 24
+    xfade_len: int = 64
+    axi_data_w: int = 32
+    axi_addr_w: int = 32
+
+    def __post_init__(self):
+        checks = [
+            ("n_inputs", 2 <= self.n_inputs <= 8),
+            ("n_outputs", 1 <= self.n_outputs <= 32),
+            ("sample_w", 16 <= self.sample_w <= 32),
+            ("xfade_len", 1 <= self.xfade_len <= 256 and self.xfade_len & (self.xfade_len - 1) == 0),
+            ("axi_data_w", self.axi_data_w in (32, 64)),
+            ("axi_addr_w", 16 <= self.axi_addr_w <= 64),
+        ]
+        for name, legal in checks:
+            if not legal:
+                raise ValueError(f"Params: illegal {name} = {getattr(self, name)}")
+
+    @property
+    def shift(self) -> int:
+        return self.xfade_len.bit_length() - 1
+
+    @property
+    def weight_w(self) -> int:
+        return max(self.shift, 1)
+
+    @property
+    def half(self) -> int:
+        # L/2, which is 0 for the hard cut (L = 1).
+        return self.xfade_len // 2
+
+    @property
+    def bytes_per_beat(self) -> int:
+        return self.axi_data_w // 8
+
+    @property
+    def beats(self) -> int:
+        return -(-self.n_outputs // self.bytes_per_beat)
+
+    @property
+    def salvo_bytes(self) -> int:
+        return self.beats * self.bytes_per_beat
+
+    @property
+    def sample_min(self) -> int:
+        return -(1 << (self.sample_w - 1))
+
+    @property
+    def sample_max(self) -> int:
+        return (1 << (self.sample_w - 1)) - 1
+
+    def hdl(self) -> dict:
+        return {
+            "N_INPUTS": self.n_inputs,
+            "N_OUTPUTS": self.n_outputs,
+            "SAMPLE_W": self.sample_w,
+            "XFADE_LEN": self.xfade_len,
+            "AXI_DATA_W": self.axi_data_w,
+            "AXI_ADDR_W": self.axi_addr_w,
+        }
+
+
+# ---------------------------------------------------------------------------
+# Source codes and saturation
+# ---------------------------------------------------------------------------
+
+
+def _check_sample(value: int, sample_w: int) -> None:
+    if not -(1 << (sample_w - 1)) <= value < (1 << (sample_w - 1)):
+        raise ValueError(f"sample {value} outside the range of SAMPLE_W = {sample_w}")
+
+
+def sat_neg(value: int, sample_w: int) -> int:
+    """-value, except that the most negative sample maps to positive full scale."""
+    value = int(value)
+    _check_sample(value, sample_w)
+    if value == -(1 << (sample_w - 1)):
+        return (1 << (sample_w - 1)) - 1
+    return -value
+
+
+def _check_entry(entry: int) -> None:
+    if not 0 <= entry <= ENTRY_MASK:
+        raise ValueError(f"entry {entry} is not a 5-bit value")
+
+
+def entry_to_code(entry: int) -> int:
+    """The source code: the entry itself, every muted entry collapsed onto SILENCE."""
+    _check_entry(entry)
+    return SILENCE if entry & MUTE_BIT else entry
+
+
+def code_value(code: int, samples, sample_w: int) -> int:
+    """Value of a source code for the input samples of one tick."""
+    _check_entry(code)
+    if code & MUTE_BIT:
+        return 0
+    sample = int(samples[code & SELECT_MASK])
+    _check_sample(sample, sample_w)
+    if code & INVERT_BIT:
+        return sat_neg(sample, sample_w)
+    return sample
+
+
+# ---------------------------------------------------------------------------
+# Salvo format and fetch
+# ---------------------------------------------------------------------------
+
+
+def salvo_byte_ok(byte: int, n_inputs: int) -> bool:
+    """Reserved bits clear and select below N_INPUTS; mute does not exempt a byte."""
+    if not 0 <= byte <= 0xFF:
+        raise ValueError(f"salvo byte {byte} is not an 8-bit value")
+    return (byte & RESERVED_MASK) == 0 and (byte & SELECT_MASK) < n_inputs
+
+
+def _checked_bytes(data, params: Params) -> bytes:
+    data = bytes(data)
+    if len(data) < params.n_outputs:
+        raise ValueError(f"salvo of {len(data)} bytes, N_OUTPUTS = {params.n_outputs}")
+    # Bytes of the last beat beyond N_OUTPUTS are neither checked nor stored.
+    return data[: params.n_outputs]
+
+
+def _byte_cause(byte: int, n_inputs: int) -> str | None:
+    if byte & RESERVED_MASK:
+        return "reserved"
+    if (byte & SELECT_MASK) >= n_inputs:
+        return "select"
+    return None
+
+
+def salvo_reject_cause(data, params: Params) -> str | None:
+    """'reserved' or 'select' for the first bad checked byte, None for a good salvo."""
+    for byte in _checked_bytes(data, params):
+        cause = _byte_cause(byte, params.n_inputs)
+        if cause:
+            return cause
+    return None
+
+
+def parse_salvo(data, params: Params) -> list[int] | None:
+    """Entries of outputs 0 .. N_OUTPUTS-1, or None when the salvo is rejected."""
+    checked = _checked_bytes(data, params)
+    if not all(salvo_byte_ok(byte, params.n_inputs) for byte in checked):
+        return None
+    return [byte & ENTRY_MASK for byte in checked]
+
+
+def plan_bursts(addr: int, params: Params) -> list[tuple[int, int]] | None:
+    """[(araddr, beats)] of the INCR bursts that read the salvo; None if unaligned."""
+    if not 0 <= addr < (1 << params.axi_addr_w):
+        raise ValueError(f"address {addr:#x} does not fit AXI_ADDR_W = {params.axi_addr_w}")
+    bpb = params.bytes_per_beat
+    if addr % bpb:
+        return None
+    boundary = (addr // BOUNDARY_BYTES + 1) * BOUNDARY_BYTES
+    end = addr + params.salvo_bytes
+    if end <= boundary:
+        return [(addr, params.beats)]
+    first_beats = (boundary - addr) // bpb
+    # The address bus wraps at 2**AXI_ADDR_W; the top of the space is a 4 KB boundary too.
+    second_addr = boundary % (1 << params.axi_addr_w)
+    return [(addr, first_beats), (second_addr, params.beats - first_beats)]
+
+
+RESP_OKAY = 0b00
+RESP_EXOKAY = 0b01
+RESP_SLVERR = 0b10
+RESP_DECERR = 0b11
+
+
+@dataclass(frozen=True)
+class FetchOutcome:
+    err: bool  # salvo_err with fetch_done
+    causes: tuple[str, ...]  # every rejection cause seen, in order of detection
+    entries: list[int] | None  # the shadow table when accepted
+    bursts: list[tuple[int, int]]  # the ARs issued: (araddr, beats)
+    beats_accepted: list[int]  # R beats taken per issued burst
+
+
+def fetch_outcome(addr: int, salvo, params: Params, responses=None) -> FetchOutcome:
+    """Result of one fetch at addr.
+
+    salvo: the salvo_bytes (BEATS*BPB) bytes the memory holds from addr on.
+    responses: per planned burst, the (rresp, rlast) of every beat the slave returns
+    (beats after the first RLAST are never taken); None for a well-behaved slave.
+    Causes: "unaligned", "rresp", "early_rlast", "late_rlast", "no_rlast" (256 beats
+    without RLAST), "reserved", "select". Any error ends the fetch after its burst, so
+    the second burst of a 4 KB split is then not issued.
+    """
+    plan = plan_bursts(addr, params)
+    if plan is None:
+        return FetchOutcome(True, ("unaligned",), None, [], [])
+    salvo = bytes(salvo)
+    if len(salvo) < params.salvo_bytes:
+        raise ValueError(f"salvo of {len(salvo)} bytes, {params.salvo_bytes} are read")
+    if responses is None:
+        responses = [[(RESP_OKAY, beat == beats - 1) for beat in range(beats)] for _, beats in plan]
+    if len(responses) < len(plan):
+        raise ValueError(f"responses for {len(responses)} bursts, the plan has {len(plan)}")
+    bpb = params.bytes_per_beat
+    causes: list[str] = []
+    issued: list[tuple[int, int]] = []
+    accepted_beats: list[int] = []
+    first_beat = 0  # salvo beat index of the burst's first beat
+    for (araddr, beats), burst_responses in zip(plan, responses):
+        issued.append((araddr, beats))
+        taken = 0
+        ended = False
+        for rresp, rlast in burst_responses:
+            if rresp != RESP_OKAY:
+                causes.append("rresp")
+            if taken < beats:
+                start = (first_beat + taken) * bpb
+                for byte in salvo[start : min(start + bpb, params.n_outputs)]:
+                    cause = _byte_cause(byte, params.n_inputs)
+                    if cause:
+                        causes.append(cause)
+            if rlast and taken < beats - 1:
+                causes.append("early_rlast")
+            if not rlast and taken == beats - 1:
+                causes.append("late_rlast")
+            taken += 1
+            if rlast:
+                ended = True
+                break
+            if taken == MAX_BURST_BEATS:
+                break
+        if not ended:
+            if taken < MAX_BURST_BEATS:
+                raise ValueError("the responses of a burst stop before RLAST and before 256 beats")
+            causes.append("no_rlast")
+        accepted_beats.append(taken)
+        if causes:
+            break
+        first_beat += beats
+    unique = tuple(dict.fromkeys(causes))
+    entries = None if unique else parse_salvo(salvo, params)
+    return FetchOutcome(bool(unique), unique, entries, issued, accepted_beats)
+
+
+# ---------------------------------------------------------------------------
+# Crossfade
+# ---------------------------------------------------------------------------
+
+
+class XfadeModel:
+    """Three source slots per output, their weights and ramp positions."""
+
+    def __init__(self, params: Params):
+        self.params = params
+        n_out = params.n_outputs
+        length = params.xfade_len
+        # Reset state: slot 0 silence with weight L and target, slots 1 and 2 silence at 0.
+        self._codes = np.full((n_out, N_SLOTS), SILENCE, dtype=np.int64)
+        self._start = np.zeros((n_out, N_SLOTS), dtype=np.int64)
+        self._start[:, 0] = length
+        self._target = np.zeros(n_out, dtype=np.int64)
+        self._step = np.full(n_out, length, dtype=np.int64)
+        self._weights = self._start.copy()
+        self._heaviest: list[int | None] = [None] * n_out
+        self._active = [ENTRY_MUTED] * n_out
+
+    # -- state views ---------------------------------------------------------
+
+    @property
+    def xfade_active(self) -> bool:
+        return bool(np.any(self._step < self.params.xfade_len))
+
+    @property
+    def active_entries(self) -> list[int]:
+        return list(self._active)
+
+    def slots(self, output: int) -> list[tuple[int, int]]:
+        return [(int(self._codes[output, k]), int(self._weights[output, k])) for k in range(N_SLOTS)]
+
+    def weights(self, output: int) -> tuple[int, int, int]:
+        return tuple(int(w) for w in self._weights[output])
+
+    def target(self, output: int) -> int:
+        return int(self._target[output])
+
+    def mix_view(self, output: int) -> tuple[int, tuple[int, int], tuple[int, int]]:
+        target = self.target(output)
+        lo, hi = [k for k in range(N_SLOTS) if k != target]
+        codes = self._codes[output]
+        weights = self._weights[output]
+        return (int(codes[target]), (int(codes[lo]), int(codes[hi])), (int(weights[lo]), int(weights[hi])))
+
+    def ramp_step(self, output: int) -> int:
+        return int(self._step[output])
+
+    def ramp_start(self, output: int) -> tuple[tuple[int, int, int], int, int | None]:
+        return (tuple(int(a) for a in self._start[output]), self.target(output), self._heaviest[output])
+
+    # -- arithmetic ----------------------------------------------------------
+
+    def _slot_values(self, samples: np.ndarray) -> np.ndarray:
+        """value_k of every slot of every output, [n_outputs, 3]."""
+        sample_w = self.params.sample_w
+        codes = self._codes
+        selected = samples[codes & SELECT_MASK]
+        most_negative = -(1 << (sample_w - 1))
+        negated = np.where(selected == most_negative, -most_negative - 1, -selected)
+        values = np.where(codes & INVERT_BIT, negated, selected)
+        return np.where(codes & MUTE_BIT, 0, values)
+
+    def _ramp_weights(self, rows: np.ndarray) -> None:
+        """c_k(j) = (a_k*(L-j) + L/2) >> S for non-targets; the target takes the rest."""
+        p = self.params
+        steps = self._step[rows]
+        targets = self._target[rows]
+        weights = (self._start[rows] * (p.xfade_len - steps)[:, None] + p.half) >> p.shift
+        picked = np.arange(len(rows))
+        weights[picked, targets] = 0
+        weights[picked, targets] = p.xfade_len - weights.sum(axis=1)
+        self._weights[rows] = weights
+
+    def _start_ramp(self, output: int, code: int) -> None:
+        start = self._weights[output].copy()  # the weights used for sample n
+        codes = self._codes[output]
+        heaviest = None
+        holding = [k for k in range(N_SLOTS) if codes[k] == code]
+        empty = [k for k in range(N_SLOTS) if start[k] == 0]
+        if holding:
+            target = holding[0]
+        elif empty:
+            target = empty[0]
+        else:
+            # Eviction: the lightest slot hands its weight to the heavier of the other two.
+            target = min(range(N_SLOTS), key=lambda k: (start[k], k))
+            others = [k for k in range(N_SLOTS) if k != target]
+            heaviest = max(others, key=lambda k: (start[k], -k))
+            start[heaviest] += start[target]
+            start[target] = 0
+        self._codes[output, target] = code
+        self._start[output] = start
+        self._target[output] = target
+        self._heaviest[output] = heaviest
+        self._step[output] = 1
+        self._ramp_weights(np.array([output]))
+
+    def _advance(self, outputs: np.ndarray) -> None:
+        """One ramp step for the given outputs; an ended ramp keeps its state."""
+        running = outputs[self._step[outputs] < self.params.xfade_len]
+        self._step[running] += 1
+        self._ramp_weights(running)
+
+    # -- stepping ------------------------------------------------------------
+
+    def _check_samples(self, samples) -> np.ndarray:
+        p = self.params
+        samples = np.asarray(samples, dtype=np.int64)
+        if samples.shape != (p.n_inputs,):
+            raise ValueError(f"expected {p.n_inputs} input samples, got shape {samples.shape}")
+        if samples.min() < p.sample_min or samples.max() > p.sample_max:
+            raise ValueError(f"input sample outside the range of SAMPLE_W = {p.sample_w}")
+        # Pad to eight inputs so that any 3-bit select indexes safely; only reset's
+        # silence code (select 0) and validated entries ever reach a slot.
+        return np.concatenate([samples, np.zeros(8 - p.n_inputs, dtype=np.int64)])
+
+    def _check_entries(self, entries) -> list[int]:
+        p = self.params
+        entries = [int(e) for e in entries]
+        if len(entries) != p.n_outputs:
+            raise ValueError(f"expected {p.n_outputs} entries, got {len(entries)}")
+        for entry in entries:
+            _check_entry(entry)
+            if not entry & MUTE_BIT and (entry & SELECT_MASK) >= p.n_inputs:
+                raise ValueError(f"entry {entry:#07b} selects an input at or above N_INPUTS")
+        return entries
+
+    def tick(self, samples, new_entries=None) -> np.ndarray:
+        p = self.params
+        padded = self._check_samples(samples)
+        entries = None if new_entries is None else self._check_entries(new_entries)
+        values = self._slot_values(padded)
+        y = ((values * self._weights).sum(axis=1) + p.half) >> p.shift
+        changed = np.zeros(p.n_outputs, dtype=bool)
+        if entries is not None:
+            target_codes = self._codes[np.arange(p.n_outputs), self._target]
+            for output in range(p.n_outputs):
+                changed[output] = entry_to_code(entries[output]) != target_codes[output]
+            self._active = entries
+        # An output whose code is unchanged keeps its state: its ramp, if any, runs on.
+        self._advance(np.nonzero(~changed)[0])
+        for output in np.nonzero(changed)[0]:
+            self._start_ramp(int(output), entry_to_code(entries[output]))
+        return y
+
+    def run(self, samples_2d, takes: dict[int, list[int]] | None = None) -> np.ndarray:
+        samples_2d = np.asarray(samples_2d, dtype=np.int64)
+        takes = takes or {}
+        n_ticks = samples_2d.shape[0]
+        for index in takes:
+            if not 0 <= index < n_ticks:
+                raise ValueError(f"take at tick {index} outside the {n_ticks} ticks of the stream")
+        out = np.zeros((n_ticks, self.params.n_outputs), dtype=np.int64)
+        for index in range(n_ticks):
+            out[index] = self.tick(samples_2d[index], takes.get(index))
+        return out
+
+
+# ---------------------------------------------------------------------------
+# Take and fetch ordering
+# ---------------------------------------------------------------------------
+
+
+class OrderingViolation(AssertionError):
+    """The block's fetch result pulses contradict the ordering state."""
+
+
+@dataclass(frozen=True)
+class EdgeResult:
+    accepted: bool = False  # a fetch is accepted at this edge
+    start: bool = False  # the accepted fetch starts at this edge
+    commit: bool = False  # this edge applies a take
+    late: bool = False  # with commit: that take had been held
+    fetch_busy: bool = False  # values in the cycle after the edge
+    take_done: bool = False
+    take_late: bool = False
+    shadow_valid: bool = False
+    take_action: str | None = None  # what became of a take sampled at this edge
+    fetch_ignored: bool = False  # fetch sampled while fetch_busy
+    held_dropped: bool = False  # a held take dropped by a rejected salvo
+    held_promoted: bool = False  # a held take became pending at this fetch_done clock
+
+
+class OrderingModel:
+    """Ordering of takes and fetches, one clock() per rising edge."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self) -> None:
+        self._fetch_busy = False
+        self._waiting = False  # accepted, not yet started
+        self._started = False  # started, fetch_done not yet seen
+        self._pending = False
+        self._pending_late = False
+        self._held = False
+        self._shadow_valid = False
+
+    @property
+    def pending(self) -> bool:
+        return self._pending
+
+    @property
+    def pending_late(self) -> bool:
+        return self._pending and self._pending_late
+
+    @property
+    def held(self) -> bool:
+        return self._held
+
+    @property
+    def fetch_waiting(self) -> bool:
+        """A fetch is accepted and has not started (for one clock, or behind a pending take)."""
+        return self._waiting
+
+    @property
+    def fetch_started(self) -> bool:
+        return self._started
+
+    @property
+    def in_fetch(self) -> bool:
+        """A fetch is accepted and its fetch_done clock has not passed."""
+        return self._waiting or self._started
+
+    @property
+    def start_strobe(self) -> bool:
+        """ss_fetch_ctrl_if.start in the cycle after the last edge."""
+        return self._waiting and not self._pending
+
+    @property
+    def shadow_valid(self) -> bool:
+        return self._shadow_valid
+
+    def shadow_valid_in_cycle(self, fetch_done: bool, salvo_err: bool) -> bool:
+        if fetch_done and self._started:
+            return not salvo_err
+        return self._shadow_valid
+
+    def clock(self, *, fetch: bool, take: bool, tick: bool, fetch_done: bool, salvo_err: bool) -> EdgeResult:
+        fetch, take, tick = bool(fetch), bool(take), bool(tick)
+        fetch_done, salvo_err = bool(fetch_done), bool(salvo_err)
+        if salvo_err and not fetch_done:
+            raise OrderingViolation("salvo_err without fetch_done")
+        if fetch_done and not self._started:
+            raise OrderingViolation("fetch_done without a started fetch")
+
+        # A pending take applies on a tick sampled after the clock that made it pending.
+        commit = tick and self._pending
+        late = commit and self._pending_late
+
+        # Starts on the clock after acceptance, or on the clock after the pending take applied.
+        start = self._waiting and not self._pending
+
+        accepted = fetch and not self._fetch_busy
+        fetch_ignored = fetch and self._fetch_busy
+
+        # A take in a fetch (its accepting clock and its fetch_done clock included) is held.
+        take_action = None
+        held = self._held
+        pending = self._pending and not commit
+        pending_late = self._pending_late and pending
+        if take:
+            if accepted or self._fetch_busy:
+                take_action = "merged" if held else "held"
+                held = True
+            elif not self._shadow_valid:
+                take_action = "ignored"
+            elif commit or pending:
+                # Same shadow: merged into the take applied now or still pending.
+                take_action = "merged"
+            else:
+                take_action = "pending"
+                pending = True
+                pending_late = False
+
+        shadow_valid = self._shadow_valid
+        started = self._started
+        waiting = self._waiting
+        fetch_busy = self._fetch_busy
+        held_dropped = held_promoted = False
+        if start:
+            waiting = False
+            started = True
+            shadow_valid = False
+        if fetch_done:
+            started = False
+            fetch_busy = False
+            if salvo_err:
+                held_dropped = held
+            else:
+                shadow_valid = True
+                if held:
+                    held_promoted = True
+                    pending = True
+                    pending_late = True
+            held = False
+        if accepted:
+            waiting = True
+            fetch_busy = True
+
+        self._fetch_busy = fetch_busy
+        self._waiting = waiting
+        self._started = started
+        self._pending = pending
+        self._pending_late = pending_late
+        self._held = held
+        self._shadow_valid = shadow_valid
+        return EdgeResult(
+            accepted=accepted,
+            start=start,
+            commit=commit,
+            late=late,
+            fetch_busy=fetch_busy,
+            take_done=commit,
+            take_late=late,
+            shadow_valid=shadow_valid,
+            take_action=take_action,
+            fetch_ignored=fetch_ignored,
+            held_dropped=held_dropped,
+            held_promoted=held_promoted,
+        )

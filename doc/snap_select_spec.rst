@@ -262,7 +262,7 @@ starts at the same edge:
    the target alone, and the output keeps that state until the next change.
 
 An output whose new code equals its current target code keeps its state,
-mid-ramp or not. Each ``c_k(j)`` is non-increasing in j, and it is below
+mid-ramp or not: a running ramp simply takes its next step. Each ``c_k(j)`` is non-increasing in j, and it is below
 ``L`` for every j >= 1 because ``a_k * (L-1) + L/2 < L * L``. The numerator
 drops by ``a_k`` per step, so a running subtraction produces it without a
 multiplier.
@@ -394,9 +394,11 @@ Bursts
 without AXI traffic. The salvo is read with ``BEATS`` beats of full width
 (``ARSIZE = log2(BPB)``, ``ARBURST = INCR``) in one burst, or in two INCR
 bursts where it would cross a 4 KB boundary (AXI forbids a burst to cross
-one): the first up to the boundary, the second from it. One burst is
-outstanding at a time; the second AR is issued after the first burst's last
-beat.
+one): the first up to the boundary, the second from it, its address
+wrapping modulo ``2^AXI_ADDR_W`` at the top of the address space. One burst
+is outstanding at a time; the second AR is issued after the first burst's
+last beat. ``RREADY`` rises in the cycle after the AR handshake (the first
+cycle in which AXI allows an R beat).
 
 AR attributes: ``ARID`` = 0, ``ARLOCK`` = 0 (normal), ``ARCACHE`` = ``0011``
 (normal non-cacheable bufferable), ``ARPROT`` = ``000``, ``ARQOS`` = 0,
@@ -433,15 +435,19 @@ select out of range                any checked byte with select >=
                                    ``N_INPUTS``, muted entries included
 =================================  ==========================================
 
-Every beat of a burst is accepted even after an error. After a burst with an
-error the fetch ends; a second (4 KB split) burst is not issued.
+Every beat of a burst is accepted even after an error, and the beats that
+were expected are still written to the (already invalid) shadow. After a burst
+with any error (response, ``RLAST`` or a bad byte) the fetch ends; a second
+(4 KB split) burst is not issued. After giving up at 256 beats ``RREADY`` is
+low; beats the slave still sends are its protocol violation.
 
 Shadow validity
 ---------------
 
 A fetch *starts* on the clock after it is accepted, or, when a take is still
 pending for the current shadow, on the clock after that take is applied. At
-its start the shadow is invalidated (``shadow_valid`` falls), whatever the
+its start the shadow is invalidated (``invalidate`` is asserted in the
+start cycle, so ``shadow_valid`` is low from the next), whatever the
 outcome. Entries are written as beats arrive. ``shadow_valid`` rises in the
 same cycle as ``fetch_done`` only for an accepted salvo; after a rejected
 fetch it stays low until the next accepted one.
@@ -475,7 +481,7 @@ take, not in a fetch, shadow invalid   ignored: no pulse, no flag
 take on the same clock as a tick       pending; applied on the next tick, not
                                        this one
 take on the clock a pending take is    merged into it (same shadow); one
-applied                                ``take_done``
+applied, not in a fetch                ``take_done``
 take in a fetch (its accepting clock   held; after an accepted salvo it
 and its ``fetch_done`` clock           becomes pending on the ``fetch_done``
 included)                              clock and applies on the first tick
@@ -486,8 +492,8 @@ fetch while a take is pending          accepted (``fetch_busy``); it starts
                                        applied, so that take applies the
                                        shadow it was given
 fetch while ``fetch_busy``             ignored
-take while a take for the same         merged into it
-shadow is pending or held
+take while a take for the same         merged into it; a take merged into
+shadow is pending or held              a held take keeps ``take_late``
 take in a fetch that waits for a       held for the new salvo; the pending
 pending take                           take still applies the old shadow
                                        first (two takes outstanding)

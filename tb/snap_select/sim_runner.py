@@ -45,7 +45,8 @@ def unit_sources(*names: str) -> list[Path]:
 
 
 def build_root() -> Path:
-    return Path(os.environ.get("SS_BUILD_DIR", REPO / "build" / "sim"))
+    # Absolute, since the cocotb runner refuses relative result paths under pytest.
+    return (REPO / os.environ.get("SS_BUILD_DIR", "build/sim")).resolve()
 
 
 def run_cocotb(

@@ -302,6 +302,10 @@ Hard cut
 
 ``XFADE_LEN`` = 1 gives ``S`` = 0: weights are 0 or 1, the target slot alone is
 heard, no multiplier is built, and the new source is output from sample n+1.
+The choice of the target slot does not apply: slot 0 is the target at all
+times and takes the new code at the take, while slots 1 and 2 keep the silence
+code with weight 0. No slot weights, ramp position or target register are
+built.
 
 Reset state and ``xfade_active``
 --------------------------------

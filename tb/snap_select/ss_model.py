@@ -415,7 +415,10 @@ class XfadeModel:
         heaviest = None
         holding = [k for k in range(N_SLOTS) if codes[k] == code]
         empty = [k for k in range(N_SLOTS) if start[k] == 0]
-        if holding:
+        if self.params.xfade_len == 1:
+            # Hard cut: slot 0 is always the target and the other slots stay silent.
+            target = 0
+        elif holding:
             target = holding[0]
         elif empty:
             target = empty[0]

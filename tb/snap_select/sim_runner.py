@@ -4,6 +4,7 @@ Every simulation of the project goes through run_cocotb so that all of them
 build with assertions on and start from random initial state on a fixed seed.
 """
 
+import fcntl
 import hashlib
 import os
 from pathlib import Path
@@ -62,8 +63,8 @@ def run_cocotb(
     """Build toplevel (design, checkers and extra_sources) and run test_module on it.
 
     sources defaults to design_sources(); unit tests pass unit_sources(...). One build
-    folder per test module, toplevel and parameter set, so that pytest-xdist with
-    --dist loadfile never builds the same folder twice at once.
+    folder per test module, toplevel and parameter set, built under a lock so that
+    pytest-xdist workers never build the same folder at once.
     Fails the calling pytest test unless at least one cocotb test ran and none failed.
     """
     parameters = dict(parameters or {})
@@ -73,14 +74,19 @@ def run_cocotb(
     sources = list(design_sources() if sources is None else sources) + [Path(p) for p in extra_sources]
 
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        parameters=parameters,
-        build_args=["--assert", *X_INIT_ARGS, "-Wno-DECLFILENAME"],
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+    build_dir.mkdir(parents=True, exist_ok=True)
+    # pytest-xdist workers that share a build folder take turns: the first builds, the
+    # others find it up to date.
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            hdl_toplevel=toplevel,
+            parameters=parameters,
+            build_args=["--assert", *X_INIT_ARGS, "-Wno-DECLFILENAME"],
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+        )
     env = {"PYTHONPATH": os.pathsep.join([str(TB_DIR), os.environ.get("PYTHONPATH", "")])}
     env.update(extra_env or {})
     results = runner.test(

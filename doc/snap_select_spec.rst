@@ -523,8 +523,10 @@ fetch ends, accepted          ``fetch_done``, ``shadow_valid`` high; cycle
 fetch ends, rejected          ``fetch_done`` and ``salvo_err``;
                               ``shadow_valid`` stays low
 take applied at tick edge T   ``take_done`` (and ``take_late``) in the cycle
-                              after T; ``out_pcm`` shows the first changed
-                              sample one clock later
+                              after T; sample n of that tick is still mixed
+                              with the old weights; the first changed
+                              sample, n+1, is on ``out_pcm`` two clocks
+                              after the next tick edge
 ============================  ===============================================
 
 Reset

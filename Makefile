@@ -28,38 +28,66 @@ all: lint test elab
 setup:
 	$(PYTHON) -m pip install --quiet -r requirements.txt
 
+# Every check runs even after one has failed, so that one pass lists all findings.
+# slang at the top also reports unused package constants, which the Verilator
+# waivers let pass for the unit wrappers. Verible's --verify exits 0 on a file
+# it cannot parse, so any message from it fails the check.
 lint:
-	@for set in $(PARAM_SETS); do \
-	  gen=$$(tr ',' '\n' <<< "$$set" | sed 's/^/-G/' | tr '\n' ' '); \
-	  echo "verilator -Wall: $$set"; \
-	  verilator --lint-only -Wall --top-module snap_select $(VERILATOR_WAIVERS) \
-	    $(RTL) $(CHECKERS) $$gen; \
-	  echo "slang: $$set"; \
-	  slang --quiet --top snap_select $(RTL) $(CHECKERS) $$(sed 's/-G/-G /g' <<< "$$gen"); \
-	done
-	@for wrapper in $(TB_SV); do \
+	@failed=0; \
+	for set in $(PARAM_SETS); do \
+	  echo "verilator -Wall, slang: $$set"; \
+	  verilator --lint-only --quiet -Wall --top-module snap_select $(VERILATOR_WAIVERS) \
+	    $(RTL) $(CHECKERS) $$(tr ',' '\n' <<< "$$set" | sed 's/^/-G/') || failed=$$((failed + 1)); \
+	  slang --quiet -Werror -Wunused-package-parameter --top snap_select $(RTL) $(CHECKERS) \
+	    $$(tr ',' '\n' <<< "$$set" | sed 's/^/-G /') || failed=$$((failed + 1)); \
+	done; \
+	for wrapper in $(TB_SV); do \
 	  top=$$(basename $$wrapper .sv); \
-	  echo "verilator -Wall: $$top"; \
-	  verilator --lint-only -Wall --top-module $$top $(VERILATOR_WAIVERS) $(RTL) $(CHECKERS) $$wrapper; \
-	done
-	@echo "verible-verilog-format --verify: $(words $(SV_FILES)) files"
-	@verible-verilog-format --verify $(SV_FILES)
+	  echo "verilator -Wall, slang: $$top"; \
+	  verilator --lint-only --quiet -Wall --top-module $$top $(VERILATOR_WAIVERS) \
+	    $(RTL) $(CHECKERS) $$wrapper || failed=$$((failed + 1)); \
+	  slang --quiet -Werror --top $$top $(RTL) $(CHECKERS) $$wrapper || failed=$$((failed + 1)); \
+	done; \
+	echo "verible-verilog-format --verify: $(words $(SV_FILES)) files"; \
+	for file in $(SV_FILES); do \
+	  status=0; \
+	  message=$$(verible-verilog-format --verify $$file 2>&1 > /dev/null) || status=$$?; \
+	  if [ $$status -ne 0 ] || [ -n "$$message" ]; then \
+	    echo "$${message:-$$file: verible-verilog-format failed}"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "lint: FAILED, $$failed checks"; exit 1; fi
 	@echo "lint: passed"
 
+# Verilator's runtime objects are the same in every test build: ccache compiles them once.
+test: export OBJCACHE := $(shell command -v ccache)
+test: export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 test:
-	$(PYTHON) -m pytest -n $(JOBS) --dist loadfile --junitxml=$(BUILD)/test-results.xml tb
+	$(PYTHON) -m pytest -n $(JOBS) --dist load --junitxml=$(BUILD)/test-results.xml tb
 
+# Latches show up as latch cells or, for an incomplete always_comb, as a mux
+# that feeds itself, which check reports as a logic loop. check runs on the
+# whole flattened netlist, dead logic included. read_slang ties a variable that
+# nothing drives to x instead of leaving it undriven, so a net tied to an x (or
+# z) constant in the cleaned netlist is an undriven (or tristate) net; no
+# design net is. Flip-flops with an asynchronous set, reset or load fail too:
+# every reset of the block is synchronous.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for set in $(PARAM_SETS); do \
 	  gen=$$(tr ',' '\n' <<< "$$set" | sed 's/^/-G /' | tr '\n' ' '); \
+	  stem=$(BUILD)/elab/$$(tr ',=' '__' <<< "$$set"); \
 	  echo "yosys read_slang: $$set"; \
-	  log=$(BUILD)/elab/$$(tr ',=' '__' <<< "$$set").log; \
-	  if ! yosys -q -l $$log -p "read_slang --top snap_select $$gen $(RTL); \
+	  if ! yosys -q -l $$stem.log -p "read_slang --top snap_select $$gen $(RTL); \
 	      hierarchy -check -top snap_select; proc; \
 	      select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	      flatten; opt_clean; check -assert" > /dev/null; then \
-	    tail -n 30 $$log; echo "elab: FAILED at $$set"; exit 1; \
+	      select -assert-none t:\$$adff t:\$$adffe t:\$$aldff t:\$$aldffe t:\$$dffsr t:\$$dffsre; \
+	      flatten; check -assert; opt_clean; write_rtlil $$stem.il" > /dev/null; then \
+	    tail -n 30 $$stem.log; echo "elab: FAILED at $$set"; exit 1; \
+	  fi; \
+	  if grep -E "^  connect .*'[01xz]*[xz]" $$stem.il | cut -c 1-200; then \
+	    echo "elab: FAILED at $$set: the nets above are undriven (tied to x) or tristate"; \
+	    exit 1; \
 	  fi; \
 	done
 	@echo "elab: passed"

@@ -79,9 +79,12 @@ module snap_select_checker
       $changed(xfade_active) && $past(rst_n) |-> $past(sample_tick))
     else $error("xfade_active changed away from a tick edge");
 
-  a_hard_cut_never_active: assert property (@(posedge clk) disable iff (!rst_n)
-      XFADE_LEN == 1 |-> !xfade_active)
-    else $error("xfade_active with XFADE_LEN = 1");
+  // A hard cut has no ramp to be in.
+  if (XFADE_LEN == 1) begin : gen_hard_cut_checks
+    a_hard_cut_never_active: assert property (@(posedge clk) disable iff (!rst_n)
+        !xfade_active)
+      else $error("xfade_active with XFADE_LEN = 1");
+  end
 
   // The master never writes.
   a_write_channels_idle: assert property (@(posedge clk) disable iff (!rst_n)

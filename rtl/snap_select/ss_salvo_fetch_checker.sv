@@ -192,195 +192,163 @@ module ss_salvo_fetch_checker
     end
   end
 
+  // verilog_format: off
   // AR channel: handshake rules and the attributes of the specification.
-  a_arvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_waiting |=> m_axi_arvalid)
-  else $error("ss_salvo_fetch: ARVALID fell before ARREADY");
+  a_arvalid_held: assert property (@(posedge clk) disable iff (!rst_n)
+      ar_waiting |=> m_axi_arvalid)
+    else $error("ss_salvo_fetch: ARVALID fell before ARREADY");
 
-  a_ar_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_waiting |=> $stable(ar_payload))
-  else $error("ss_salvo_fetch: AR payload changed while ARVALID waited for ARREADY");
+  a_ar_payload_stable: assert property (@(posedge clk) disable iff (!rst_n)
+      ar_waiting |=> $stable(ar_payload))
+    else $error("ss_salvo_fetch: AR payload changed while ARVALID waited for ARREADY");
 
-  a_arsize_full_width :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_arsize_full_width: assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> (32'(m_axi_arsize) == BEAT_ADDR_LSB))
-  else $error("ss_salvo_fetch: ARSIZE %0d is not the full bus width", m_axi_arsize);
+    else $error("ss_salvo_fetch: ARSIZE %0d is not the full bus width", m_axi_arsize);
 
-  a_arburst_incr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_arburst_incr: assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> (m_axi_arburst == AXI_BURST_INCR))
-  else $error("ss_salvo_fetch: ARBURST %0b is not INCR", m_axi_arburst);
+    else $error("ss_salvo_fetch: ARBURST %0b is not INCR", m_axi_arburst);
 
-  a_arlen_within_salvo :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> (32'(m_axi_arlen) < BEATS))
-  else $error("ss_salvo_fetch: ARLEN %0d asks for more beats than the salvo has", m_axi_arlen);
+  a_arlen_within_salvo: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (32'(m_axi_arlen) < BEATS))
+    else $error("ss_salvo_fetch: ARLEN %0d asks for more beats than the salvo has", m_axi_arlen);
 
-  a_araddr_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_araddr_aligned: assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> (m_axi_araddr[BEAT_ADDR_LSB-1:0] == '0))
-  else $error("ss_salvo_fetch: ARADDR %0h is not aligned to the bus width", m_axi_araddr);
+    else $error("ss_salvo_fetch: ARADDR %0h is not aligned to the bus width", m_axi_araddr);
 
-  a_ar_no_4kb_crossing :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-      (32'(m_axi_araddr[PAGE_OFFSET_W-1:0]) + (32'(m_axi_arlen) + 1) * BYTES_PER_BEAT
-       <= AXI_BOUNDARY_BYTES))
-  else
-    $error(
-        "ss_salvo_fetch: burst at %0h of %0d beats crosses a 4 KB boundary",
-        m_axi_araddr,
-        m_axi_arlen + 1
-    );
+  a_ar_no_4kb_crossing: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |->
+          (32'(m_axi_araddr[PAGE_OFFSET_W-1:0]) + (32'(m_axi_arlen) + 1) * BYTES_PER_BEAT
+           <= AXI_BOUNDARY_BYTES))
+    else $error("ss_salvo_fetch: burst at %0h of %0d beats crosses a 4 KB boundary", m_axi_araddr,
+                m_axi_arlen + 1);
 
-  a_ar_attributes :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-      (m_axi_arid == '0) && !m_axi_arlock && (m_axi_arcache == AXI_ARCACHE_VALUE) &&
-      (m_axi_arprot == AXI_ARPROT_VALUE) && (m_axi_arqos == '0) && (m_axi_arregion == '0))
-  else $error("ss_salvo_fetch: AR attributes differ from ARID 0, normal, ARCACHE 0011, ARPROT 000");
+  a_ar_attributes: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |->
+          (m_axi_arid == '0) && !m_axi_arlock && (m_axi_arcache == AXI_ARCACHE_VALUE)
+          && (m_axi_arprot == AXI_ARPROT_VALUE) && (m_axi_arqos == '0) && (m_axi_arregion == '0))
+    else $error(
+        "ss_salvo_fetch: AR attributes differ from ARID 0, normal, ARCACHE 0011, ARPROT 000");
 
-  a_ar_follows_plan :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
-      (m_axi_araddr == plan_addr) && (32'(m_axi_arlen) + 1 == plan_len))
-  else
-    $error(
-        "ss_salvo_fetch: AR %0h len %0d, expected %0h len %0d",
-        m_axi_araddr,
-        m_axi_arlen,
-        plan_addr,
-        plan_len - 1
-    );
+  a_ar_follows_plan: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (m_axi_araddr == plan_addr) && (32'(m_axi_arlen) + 1 == plan_len))
+    else $error("ss_salvo_fetch: AR %0h len %0d, expected %0h len %0d", m_axi_araddr, m_axi_arlen,
+                plan_addr, plan_len - 1);
 
-  a_one_burst_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !burst_open_q)
-  else $error("ss_salvo_fetch: AR issued while a burst's beats are still due");
+  a_one_burst_outstanding: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> !burst_open_q)
+    else $error("ss_salvo_fetch: AR issued while a burst's beats are still due");
 
-  a_ar_inside_aligned_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> in_fetch_q && !unaligned_q)
-  else $error("ss_salvo_fetch: AR outside a fetch or for an unaligned salvo address");
+  a_ar_inside_aligned_fetch: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> in_fetch_q && !unaligned_q)
+    else $error("ss_salvo_fetch: AR outside a fetch or for an unaligned salvo address");
 
-  a_no_ar_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !fetch_err_q)
-  else $error("ss_salvo_fetch: second burst issued after a burst with an error");
+  a_no_ar_after_error: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> !fetch_err_q)
+    else $error("ss_salvo_fetch: second burst issued after a burst with an error");
 
-  a_ar_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_ar_after_start: assert property (@(posedge clk) disable iff (!rst_n)
       fetch_ctrl.start && (accepted_addr_q[BEAT_ADDR_LSB-1:0] == '0) |=> m_axi_arvalid)
-  else $error("ss_salvo_fetch: ARVALID did not rise on the clock after start");
+    else $error("ss_salvo_fetch: ARVALID did not rise on the clock after start");
 
-  a_second_ar_at_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_second_ar_at_once: assert property (@(posedge clk) disable iff (!rst_n)
       burst_closing && !beat_err && !fetch_err_q && (requested_q < BEATS) |=> m_axi_arvalid)
-  else $error("ss_salvo_fetch: the second burst's AR did not follow the first burst at once");
+    else $error("ss_salvo_fetch: the second burst's AR did not follow the first burst at once");
 
   // R channel: RREADY high exactly while a burst is open, so no bubbles.
-  a_rready_inside_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |-> burst_open_q)
-  else $error("ss_salvo_fetch: RREADY high outside a burst");
+  a_rready_inside_burst: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rready |-> burst_open_q)
+    else $error("ss_salvo_fetch: RREADY high outside a burst");
 
-  a_rready_whole_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_open_q |-> m_axi_rready)
-  else $error("ss_salvo_fetch: RREADY low while a burst's beats are due");
+  a_rready_whole_burst: assert property (@(posedge clk) disable iff (!rst_n)
+      burst_open_q |-> m_axi_rready)
+    else $error("ss_salvo_fetch: RREADY low while a burst's beats are due");
 
   // Fetch result.
-  a_done_one_clock :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ctrl.done |=> !fetch_ctrl.done)
-  else $error("ss_salvo_fetch: done longer than one clock");
+  a_done_one_clock: assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ctrl.done |=> !fetch_ctrl.done)
+    else $error("ss_salvo_fetch: done longer than one clock");
 
-  a_err_only_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ctrl.err |-> fetch_ctrl.done)
-  else $error("ss_salvo_fetch: err without done");
+  a_err_only_with_done: assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ctrl.err |-> fetch_ctrl.done)
+    else $error("ss_salvo_fetch: err without done");
 
-  a_done_inside_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_inside_fetch: assert property (@(posedge clk) disable iff (!rst_n)
       fetch_ctrl.done |-> in_fetch_q && !burst_open_q)
-  else $error("ss_salvo_fetch: done outside a fetch or while a burst is open");
+    else $error("ss_salvo_fetch: done outside a fetch or while a burst is open");
 
-  a_unaligned_rejected_at_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_ctrl.start && (accepted_addr_q[BEAT_ADDR_LSB-1:0] != '0) |=> fetch_ctrl.done &&
-      fetch_ctrl.err && !m_axi_arvalid)
-  else $error("ss_salvo_fetch: unaligned salvo address not rejected on the clock after start");
+  a_unaligned_rejected_at_once: assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ctrl.start && (accepted_addr_q[BEAT_ADDR_LSB-1:0] != '0) |=>
+          fetch_ctrl.done && fetch_ctrl.err && !m_axi_arvalid)
+    else $error("ss_salvo_fetch: unaligned salvo address not rejected on the clock after start");
 
-  a_unaligned_no_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) unaligned_q |-> !m_axi_arvalid)
-  else $error("ss_salvo_fetch: AR issued between an unaligned start and its done");
+  a_unaligned_no_ar: assert property (@(posedge clk) disable iff (!rst_n)
+      unaligned_q |-> !m_axi_arvalid)
+    else $error("ss_salvo_fetch: AR issued between an unaligned start and its done");
 
-  a_done_after_last_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_done_after_last_burst: assert property (@(posedge clk) disable iff (!rst_n)
       burst_closing && (beat_err || fetch_err_q || (requested_q == BEATS)) |=> fetch_ctrl.done)
-  else $error("ss_salvo_fetch: done did not follow the fetch's last burst");
+    else $error("ss_salvo_fetch: done did not follow the fetch's last burst");
 
-  a_err_matches_causes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_err_matches_causes: assert property (@(posedge clk) disable iff (!rst_n)
       fetch_ctrl.done |-> (fetch_ctrl.err == (fetch_err_q || unaligned_q)))
-  else
-    $error(
-        "ss_salvo_fetch: err %0b, rejection causes seen %0b",
-        fetch_ctrl.err,
-        fetch_err_q || unaligned_q
-    );
+    else $error("ss_salvo_fetch: err %0b, rejection causes seen %0b", fetch_ctrl.err,
+                fetch_err_q || unaligned_q);
 
-  a_accepted_salvo_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_accepted_salvo_complete: assert property (@(posedge clk) disable iff (!rst_n)
       fetch_ctrl.done && !fetch_ctrl.err |-> (requested_q == BEATS))
-  else $error("ss_salvo_fetch: salvo accepted after %0d of %0d beats", requested_q, BEATS);
+    else $error("ss_salvo_fetch: salvo accepted after %0d of %0d beats", requested_q, BEATS);
 
   // Entry writes towards the tables.
-  a_invalidate_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_wr.invalidate == fetch_ctrl.start)
-  else
-    $error("ss_salvo_fetch: invalidate %0b with start %0b", entry_wr.invalidate, fetch_ctrl.start);
+  a_invalidate_at_start: assert property (@(posedge clk) disable iff (!rst_n)
+      entry_wr.invalidate == fetch_ctrl.start)
+    else $error("ss_salvo_fetch: invalidate %0b with start %0b", entry_wr.invalidate,
+                fetch_ctrl.start);
 
-  a_start_outside_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ctrl.start |-> !in_fetch_q)
-  else $error("ss_salvo_fetch: start while a fetch is running");
+  a_start_outside_fetch: assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ctrl.start |-> !in_fetch_q)
+    else $error("ss_salvo_fetch: start while a fetch is running");
 
-  a_wr_en_expected_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_wr_en_expected_beat: assert property (@(posedge clk) disable iff (!rst_n)
       entry_wr.wr_en == (r_handshake && beat_expected))
-  else
-    $error("ss_salvo_fetch: wr_en %0b on a beat that is not an expected handshake", entry_wr.wr_en);
+    else $error("ss_salvo_fetch: wr_en %0b on a beat that is not an expected handshake",
+                entry_wr.wr_en);
 
-  a_wr_beat_index :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_wr.wr_en |->
-      (32'(entry_wr.wr_beat) == burst_first_beat_q + 32'(burst_beats_q)) &&
-      (32'(entry_wr.wr_beat) < BEATS))
-  else
-    $error(
-        "ss_salvo_fetch: wr_beat %0d, expected %0d",
-        entry_wr.wr_beat,
-        burst_first_beat_q + 32'(burst_beats_q)
-    );
+  a_wr_beat_index: assert property (@(posedge clk) disable iff (!rst_n)
+      entry_wr.wr_en |->
+          (32'(entry_wr.wr_beat) == burst_first_beat_q + 32'(burst_beats_q))
+          && (32'(entry_wr.wr_beat) < BEATS))
+    else $error("ss_salvo_fetch: wr_beat %0d, expected %0d", entry_wr.wr_beat,
+                burst_first_beat_q + 32'(burst_beats_q));
 
-  a_wr_entry_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_wr.wr_en |-> wr_entry_matches)
-  else $error("ss_salvo_fetch: wr_entry differs from bits 4:0 of the RDATA byte lanes");
+  a_wr_entry_lanes: assert property (@(posedge clk) disable iff (!rst_n)
+      entry_wr.wr_en |-> wr_entry_matches)
+    else $error("ss_salvo_fetch: wr_entry differs from bits 4:0 of the RDATA byte lanes");
 
-  a_validate_with_last_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      entry_wr.validate |-> entry_wr.wr_en && m_axi_rlast &&
-      (32'(entry_wr.wr_beat) == BEATS - 1))
-  else $error("ss_salvo_fetch: validate without the handshake of the salvo's last beat");
+  a_validate_with_last_write: assert property (@(posedge clk) disable iff (!rst_n)
+      entry_wr.validate |-> entry_wr.wr_en && m_axi_rlast
+                            && (32'(entry_wr.wr_beat) == BEATS - 1))
+    else $error("ss_salvo_fetch: validate without the handshake of the salvo's last beat");
 
-  a_validate_never_with_err :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  a_validate_never_with_err: assert property (@(posedge clk) disable iff (!rst_n)
       entry_wr.validate |=> fetch_ctrl.done && !fetch_ctrl.err)
-  else $error("ss_salvo_fetch: validate not followed by an accepting done");
+    else $error("ss_salvo_fetch: validate not followed by an accepting done");
 
-  a_accepted_done_validated :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_ctrl.done && !fetch_ctrl.err |-> $past(
-      entry_wr.validate
-  ))
-  else $error("ss_salvo_fetch: salvo accepted without validate on its last beat");
+  a_accepted_done_validated: assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_ctrl.done && !fetch_ctrl.err |-> $past(entry_wr.validate))
+    else $error("ss_salvo_fetch: salvo accepted without validate on its last beat");
 
   // The master never writes.
-  a_write_channels_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && (m_axi_awid == '0) &&
-      (m_axi_awaddr == '0) && (m_axi_awlen == '0) && (m_axi_awsize == '0) &&
-      (m_axi_awburst == '0) && !m_axi_awlock && (m_axi_awcache == '0) && (m_axi_awprot == '0) &&
-      (m_axi_awqos == '0) && (m_axi_awregion == '0) && (m_axi_wdata == '0) &&
-      (m_axi_wstrb == '0) && !m_axi_wlast)
-  else $error("ss_salvo_fetch: write channel not idle");
+  a_write_channels_idle: assert property (@(posedge clk) disable iff (!rst_n)
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready
+      && (m_axi_awid == '0) && (m_axi_awaddr == '0) && (m_axi_awlen == '0) && (m_axi_awsize == '0)
+      && (m_axi_awburst == '0) && !m_axi_awlock && (m_axi_awcache == '0) && (m_axi_awprot == '0)
+      && (m_axi_awqos == '0) && (m_axi_awregion == '0)
+      && (m_axi_wdata == '0) && (m_axi_wstrb == '0) && !m_axi_wlast)
+    else $error("ss_salvo_fetch: write channel not idle");
+  // verilog_format: on
 
 endmodule
 

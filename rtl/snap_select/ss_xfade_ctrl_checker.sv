@@ -65,8 +65,6 @@ module ss_xfade_ctrl_checker
 
   for (genvar output_idx = 0; output_idx < N_OUTPUTS; output_idx++) begin : gen_output
     logic   [WEIGHT_TOTAL_W-1:0]                    weight_total;
-    logic   [       N_SLOTS-1:0]                    holds_new_code;
-    logic   [       N_SLOTS-1:0]                    weight_is_zero;
     // Slot state one clock back, to compare each edge's change with its cause.
     entry_t [       N_SLOTS-1:0]                    slot_code_q;
     logic   [       N_SLOTS-1:0][SLOT_WEIGHT_W-1:0] slot_weight_q;
@@ -83,8 +81,6 @@ module ss_xfade_ctrl_checker
       weight_total = '0;
       for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
         weight_total = weight_total + WEIGHT_TOTAL_W'(slot_weight[output_idx][slot]);
-        holds_new_code[slot] = (slot_code[output_idx][slot] == new_code[output_idx]);
-        weight_is_zero[slot] = (slot_weight[output_idx][slot] == '0);
       end
     end
 
@@ -192,12 +188,18 @@ module ss_xfade_ctrl_checker
       // Rules 1 and 2, captured at the tick edge and checked on the next clock:
       // the lowest slot already holding the new code (which keeps a reversal
       // exact), else the lowest slot of weight 0.
+      logic [   N_SLOTS-1:0] holds_new_code;
+      logic [   N_SLOTS-1:0] weight_is_zero;
       logic [SLOT_IDX_W-1:0] lowest_holding_slot;
       logic [SLOT_IDX_W-1:0] lowest_zero_slot;
       logic                  choice_due;
       logic [SLOT_IDX_W-1:0] expected_target;
 
       always_comb begin
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          holds_new_code[slot] = (slot_code[output_idx][slot] == new_code[output_idx]);
+          weight_is_zero[slot] = (slot_weight[output_idx][slot] == '0);
+        end
         lowest_holding_slot = '0;
         lowest_zero_slot = '0;
         for (int slot = N_SLOTS - 1; slot >= 0; slot--) begin

@@ -1,0 +1,53 @@
+"""pytest runners of the ss_mix_channel unit tests (cocotb_ss_mix_channel), one build per parameter set."""
+
+import json
+
+import pytest
+from sim_runner import run_cocotb, unit_sources
+
+TESTS = [
+    "channel_reset_value",
+    "channel_every_select",
+    "channel_invert_extremes",
+    "channel_full_scale_mid_ramp",
+    "channel_full_scale_corners",
+    "channel_hold_between_ticks",
+    "channel_random",
+]
+
+# Together they cover SAMPLE_W 16, 24 and 32, N_INPUTS 2 and 8, XFADE_LEN 1, 2, 64 and 256.
+PARAMETER_SETS = {
+    "defaults": {"N_INPUTS": 8, "SAMPLE_W": 24, "XFADE_LEN": 64},
+    "in2_w16_len2": {"N_INPUTS": 2, "SAMPLE_W": 16, "XFADE_LEN": 2},
+    "w32_len256": {"N_INPUTS": 8, "SAMPLE_W": 32, "XFADE_LEN": 256},
+    "in2_len1": {"N_INPUTS": 2, "SAMPLE_W": 24, "XFADE_LEN": 1},
+}
+
+# (parameter set, cocotb test) -> reason, for tests that fail because the design is wrong.
+KNOWN_FAILURES: dict[tuple[str, str], str] = {}
+
+
+def cases():
+    for name, parameters in PARAMETER_SETS.items():
+        passing = [test for test in TESTS if (name, test) not in KNOWN_FAILURES]
+        yield pytest.param(parameters, passing, id=name)
+        for test in TESTS:
+            reason = KNOWN_FAILURES.get((name, test))
+            if reason:
+                yield pytest.param(
+                    parameters, [test], id=f"{name}-{test}", marks=pytest.mark.xfail(reason=reason, strict=True)
+                )
+
+
+@pytest.mark.parametrize("parameters, tests", list(cases()))
+def test_ss_mix_channel(parameters, tests):
+    run_cocotb(
+        "ss_mix_channel",
+        "cocotb_ss_mix_channel",
+        parameters=parameters,
+        sources=unit_sources("ss_mix_channel", "ss_mix_channel_checker"),
+        extra_env={
+            "SS_HDL_PARAMS": json.dumps(parameters),
+            "COCOTB_TEST_FILTER": r"\.(" + "|".join(tests) + r")$",
+        },
+    )

@@ -1,0 +1,79 @@
+"""pytest runners of the ss_xfade_ctrl unit tests (cocotb_ss_xfade_ctrl), one build per parameter set."""
+
+import ast
+import json
+
+import pytest
+from sim_runner import TB_DIR, run_cocotb, unit_sources
+
+# Tests that hold at every crossfade length.
+GENERIC = [
+    "xfade_reset_state",
+    "xfade_single_crossfade",
+    "xfade_restart_mid_ramp",
+    "xfade_reversal",
+    "xfade_take_without_change",
+    "xfade_mute_unmute",
+    "xfade_active_flag",
+    "xfade_stable_between_ticks",
+    "xfade_reset_in_operation",
+    "xfade_random_takes",
+]
+# Eviction needs three live weights, so XFADE_LEN of 4 or more.
+EVICTION = ["xfade_eviction"]
+# The specification's worked examples exist for XFADE_LEN = 4 (examples 1 to 3) and 8 (example 4).
+EXAMPLES = ["xfade_worked_examples"]
+
+# The defaults run at 16 outputs and N_OUTPUTS = 32 at the shortest ramp; the other sets use
+# few outputs, since build and simulation time grow with the number of outputs.
+PARAMETER_SETS = {
+    "defaults": ({"N_OUTPUTS": 16, "XFADE_LEN": 64}, GENERIC + EVICTION),
+    "len1_out4": ({"N_OUTPUTS": 4, "XFADE_LEN": 1}, GENERIC),
+    "len2_out32": ({"N_OUTPUTS": 32, "XFADE_LEN": 2}, GENERIC),
+    "len4_out4": ({"N_OUTPUTS": 4, "XFADE_LEN": 4}, EXAMPLES + GENERIC + EVICTION),
+    "len8_out1": ({"N_OUTPUTS": 1, "XFADE_LEN": 8}, EXAMPLES + GENERIC + EVICTION),
+    "len256_out3": ({"N_OUTPUTS": 3, "XFADE_LEN": 256}, GENERIC + EVICTION),
+}
+
+# (parameter set, cocotb test) -> one-line reason, for tests that fail because the design is wrong.
+KNOWN_FAILURES: dict[tuple[str, str], str] = {}
+
+
+def cases():
+    for name, (parameters, tests) in PARAMETER_SETS.items():
+        passing = [test for test in tests if (name, test) not in KNOWN_FAILURES]
+        yield pytest.param(parameters, passing, id=name)
+        for test in tests:
+            reason = KNOWN_FAILURES.get((name, test))
+            if reason:
+                yield pytest.param(
+                    parameters, [test], id=f"{name}-{test}", marks=pytest.mark.xfail(reason=reason, strict=True)
+                )
+
+
+@pytest.mark.parametrize("parameters, tests", list(cases()))
+def test_ss_xfade_ctrl(parameters, tests):
+    run_cocotb(
+        "tb_ss_xfade_ctrl",
+        "cocotb_ss_xfade_ctrl",
+        parameters=parameters,
+        sources=unit_sources("ss_xfade_ctrl", "ss_xfade_ctrl_checker"),
+        extra_sources=[TB_DIR / "tb_ss_xfade_ctrl.sv"],
+        extra_env={
+            "SS_HDL_PARAMS": json.dumps(parameters),
+            "COCOTB_TEST_FILTER": r"\.(" + "|".join(tests) + r")$",
+        },
+    )
+
+
+def test_listed_tests_exist():
+    """Every test named above is a cocotb test of the module: a misspelt name would run nothing."""
+    tree = ast.parse((TB_DIR / "cocotb_ss_xfade_ctrl.py").read_text())
+    defined = {
+        node.name
+        for node in tree.body
+        if isinstance(node, ast.AsyncFunctionDef) and any("cocotb.test" in ast.unparse(d) for d in node.decorator_list)
+    }
+    listed = {test for _, tests in PARAMETER_SETS.values() for test in tests}
+    assert listed <= defined, f"not cocotb tests: {sorted(listed - defined)}"
+    assert defined <= listed, f"cocotb tests in no parameter set: {sorted(defined - listed)}"

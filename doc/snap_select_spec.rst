@@ -582,14 +582,19 @@ signal        driver     meaning
 ============  =========  =================================================
 commit        take ctrl  this tick edge applies the pending take
                          (``sample_tick`` and a pending take)
+pending       take ctrl  a take is pending (a register): ``commit`` =
+                         ``sample_tick`` and ``pending``
 shadow_valid  tables     level
 shadow_entry  tables     the shadow table, ``N_OUTPUTS`` entries
 active_entry  tables     the active table, ``N_OUTPUTS`` entries
 ============  =========  =================================================
 
-At each tick edge crossfade control takes the entry in force for the next
-sample, ``shadow_entry[o]`` when ``commit`` else ``active_entry[o]``, and
-compares its code with the target code.
+Crossfade control prepares, from registers only, the entry in force after the
+next tick edge, ``shadow_entry[o]`` while ``pending`` else ``active_entry[o]``,
+compares its code with the target code and computes the ramp that would start;
+the tick edge only loads what was prepared. The active table is therefore what
+every output follows between takes; the target codes repeat it, and the
+checkers assert that the two agree.
 
 ``ss_mix_if`` (crossfade control to mix bank), per output o:
 

@@ -33,3 +33,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/ss_commit_if.sv" -match "Signal is not used
 // The crossfade control wrapper drives shadow_valid, which crossfade control
 // does not read: the commit it receives already implies a valid shadow.
 lint_off -rule UNUSEDSIGNAL -file "*/ss_commit_if.sv" -match "Signal is not used: 'shadow_valid'"
+// The tables wrapper has no take control: nothing there drives or reads the
+// pending flag, which only take control and crossfade control use.
+lint_off -rule UNUSEDSIGNAL -file "*/ss_commit_if.sv" -match "Signal is not driven, nor used: 'pending'"

@@ -6,11 +6,12 @@ interface ss_commit_if #(
   import snap_select_pkg::*;
 
   logic                   commit;  // this tick edge applies the pending take
+  logic                   pending;  // a take is pending: commit = sample_tick && pending
   logic                   shadow_valid;
   entry_t [N_OUTPUTS-1:0] shadow_entry;
   entry_t [N_OUTPUTS-1:0] active_entry;
 
-  modport ctrl(output commit, input shadow_valid);
+  modport ctrl(output commit, output pending, input shadow_valid);
   modport tables(input commit, output shadow_valid, output shadow_entry, output active_entry);
-  modport xfade(input commit, input shadow_entry, input active_entry);
+  modport xfade(input commit, input pending, input shadow_entry, input active_entry);
 endinterface

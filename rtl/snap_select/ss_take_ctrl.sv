@@ -104,8 +104,9 @@ module ss_take_ctrl (
     end
   end
 
-  assign fetch_ctrl.accept = fetch_accept;
-  assign fetch_ctrl.start  = fetch_start;
-  assign commit_bus.commit = commit;
+  assign fetch_ctrl.accept  = fetch_accept;
+  assign fetch_ctrl.start   = fetch_start;
+  assign commit_bus.commit  = commit;
+  assign commit_bus.pending = take_pending;
 
 endmodule

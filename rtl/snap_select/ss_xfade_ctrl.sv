@@ -55,8 +55,8 @@ module ss_xfade_ctrl
     // From this step on, one more advance reaches the last step and ends the ramp.
     localparam logic [RAMP_STEP_W-1:0] FINAL_ADVANCE_STEP = RAMP_STEP_W'(RAMP_LEN - 1);
 
-    // Per output, from registers only: the shadow entry's code differs from the
-    // target's, and a ramp advance would still leave the output mid-ramp.
+    // Per output, from registers only: the code in force after the next tick
+    // differs from the target's, and a ramp advance would still leave the output mid-ramp.
     logic [N_OUTPUTS-1:0] source_changed;
     logic [N_OUTPUTS-1:0] ramp_continues;
     logic                 xfade_active_q;
@@ -101,9 +101,13 @@ module ss_xfade_ctrl
       logic                                          ramp_advance;
 
       // Target choice: the slot holding the new code, else a silent slot, else
-      // eviction of the lightest, each time the lowest slot number first.
+      // eviction of the lightest, each time the lowest slot number first. The
+      // new code is that of the entry in force after the next tick: the shadow's
+      // while a take is pending, else the active table's. pending is a register,
+      // so the whole choice settles from registers and the tick only loads it.
       always_comb begin
-        new_code = entry_to_code(commit_bus.shadow_entry[output_idx]);
+        new_code = entry_to_code(commit_bus.pending ? commit_bus.shadow_entry[output_idx]
+                                                    : commit_bus.active_entry[output_idx]);
         for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
           holds_new_code[slot] = (code_q[slot] == new_code);
           weight_is_zero[slot] = (weight_q[slot] == '0);
@@ -212,8 +216,8 @@ module ss_xfade_ctrl
 
       assign source_changed[output_idx] = !holds_new_code[target_q];
       assign ramp_continues[output_idx] = (ramp_step[output_idx] < FINAL_ADVANCE_STEP);
-      // The tick and the commit only choose between the precomputed candidates.
-      assign ramp_start = sample_tick && commit_bus.commit && source_changed[output_idx];
+      // The tick only chooses between the precomputed candidates.
+      assign ramp_start = sample_tick && source_changed[output_idx];
       assign ramp_advance = sample_tick && (step_q != LAST_STEP);
 
       always_ff @(posedge clk) begin
@@ -256,7 +260,7 @@ module ss_xfade_ctrl
       if (!rst_n) begin
         xfade_active_q <= 1'b0;
       end else if (sample_tick) begin
-        xfade_active_q <= (commit_bus.commit && (source_changed != '0)) || (ramp_continues != '0);
+        xfade_active_q <= (source_changed != '0) || (ramp_continues != '0);
       end
     end
 
@@ -265,13 +269,18 @@ module ss_xfade_ctrl
     // L = 1: the target is heard alone from the sample after the take, so one
     // slot per output holds it and the other two stay silent with weight 0.
     entry_t [N_OUTPUTS-1:0] code_q;
+    entry_t [N_OUTPUTS-1:0] in_force_entry;
+
+    assign in_force_entry = commit_bus.pending ? commit_bus.shadow_entry : commit_bus.active_entry;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         code_q <= {N_OUTPUTS{CODE_SILENCE}};
-      end else if (sample_tick && commit_bus.commit) begin
+      end else if (sample_tick) begin
+        // The entry in force after this tick: the shadow's when it commits a
+        // pending take, else the active table's.
         for (int unsigned output_idx = 0; output_idx < N_OUTPUTS; output_idx++) begin
-          code_q[output_idx] <= entry_to_code(commit_bus.shadow_entry[output_idx]);
+          code_q[output_idx] <= entry_to_code(in_force_entry[output_idx]);
         end
       end
     end

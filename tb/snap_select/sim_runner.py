@@ -63,15 +63,17 @@ def run_cocotb(
     """Build toplevel (design, checkers and extra_sources) and run test_module on it.
 
     sources defaults to design_sources(); unit tests pass unit_sources(...). One build
-    folder per test module, toplevel and parameter set, built under a lock so that
+    folder per toplevel, source list and parameter set, built under a lock so that
     pytest-xdist workers never build the same folder at once.
     Fails the calling pytest test unless at least one cocotb test ran and none failed.
     """
     parameters = dict(parameters or {})
-    key = ",".join(f"{name}={value}" for name, value in sorted(parameters.items()))
-    digest = hashlib.sha1(key.encode()).hexdigest()[:10]
-    build_dir = build_root() / f"{test_module}_{toplevel}_{digest}"
     sources = list(design_sources() if sources is None else sources) + [Path(p) for p in extra_sources]
+    # The model depends on the toplevel, its sources and parameters, not on the test
+    # module, so that test modules of one toplevel share their builds.
+    key = ";".join([toplevel, *map(str, sources), *(f"{name}={value}" for name, value in sorted(parameters.items()))])
+    digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+    build_dir = build_root() / f"{toplevel}_{digest}"
 
     runner = get_runner("verilator")
     build_dir.mkdir(parents=True, exist_ok=True)

@@ -13,6 +13,7 @@ module tb_ss_take_ctrl (
     input  logic fetch_ctrl_err,
     // ss_commit_if, the members of the ctrl modport
     output logic commit_bus_commit,
+    output logic commit_bus_pending,
     input  logic commit_bus_shadow_valid,
     // status
     output logic fetch_busy,
@@ -33,6 +34,7 @@ module tb_ss_take_ctrl (
   assign fetch_ctrl_bus.done     = fetch_ctrl_done;
   assign fetch_ctrl_bus.err      = fetch_ctrl_err;
   assign commit_bus_commit       = commit_bus.commit;
+  assign commit_bus_pending      = commit_bus.pending;
   assign commit_bus.shadow_valid = commit_bus_shadow_valid;
   assign commit_bus.shadow_entry = '0;
   assign commit_bus.active_entry = '0;

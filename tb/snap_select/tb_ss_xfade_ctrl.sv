@@ -30,6 +30,9 @@ module tb_ss_xfade_ctrl
   ) mix_bus ();
 
   assign commit_bus.commit       = commit;
+  // The tests raise commit only together with sample_tick, so a pending flag
+  // equal to commit keeps take control's contract commit = sample_tick && pending.
+  assign commit_bus.pending      = commit;
   assign commit_bus.shadow_valid = shadow_valid;
   assign commit_bus.shadow_entry = shadow_entry;
   assign commit_bus.active_entry = active_entry;

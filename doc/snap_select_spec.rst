@@ -620,7 +620,9 @@ concurrent assertions; Verilator runs them in every test (``--assert``).
   ``salvo_err`` only with ``fetch_done``, ``take_late`` only with
   ``take_done``; write channels idle; the integrator's protocol (tick spacing
   of 64 clocks or more, one-clock ``fetch`` and ``take`` pulses, no
-  ``fetch`` while ``fetch_busy``); no X on outputs out of reset.
+  ``fetch`` while ``fetch_busy``); no X on outputs out of reset (AXI
+  handshakes and write outputs always, the AR payload while ``ARVALID``);
+  the write outputs 0 and the AR attributes of the AXI section.
 * ``ss_salvo_fetch_checker``: ARVALID held with a stable payload until
   ARREADY; ARLEN, ARSIZE, ARBURST legal, no 4 KB crossing; one burst
   outstanding; RREADY only inside a burst; ``done`` one clock, ``err`` only
@@ -630,13 +632,24 @@ concurrent assertions; Verilator runs them in every test (``--assert``).
   ``validate``; shadow entries change only on ``wr_en``.
 * ``ss_take_ctrl_checker``: ``commit`` only on a tick and only with a valid
   shadow; ``take_late`` only with ``take_done``; no fetch starts while a
-  take is pending; ``start`` only after ``accept``.
+  take is pending; ``start`` only after ``accept``; from ``take``,
+  ``fetch``, the ticks and the fetch result, a reference of the ordering
+  table: ``commit`` on exactly the ticks that find a take pending,
+  ``take_done`` and ``take_late`` one clock later, ``fetch_busy`` rising
+  only after an accepted fetch.
 * ``ss_xfade_ctrl_checker``: the weights of every output sum to ``L``; no
   non-target weight reaches ``L``; the ramp position stays in ``1 .. L``;
   codes and weights change only at tick edges; the target code equals the
-  code of the active entry from the edge after each tick.
+  code of the active entry from the edge after each tick; the target choice,
+  eviction included; the weights of every ramp step against the ramp
+  formula from the start weights.
 * ``ss_mix_channel_checker``: the pre-shift sum lies in the range whose
-  shift fits ``SAMPLE_W`` (no saturation is needed).
+  shift fits ``SAMPLE_W`` (no saturation is needed); R1 holds the value of
+  the target code for the tick's ``in_pcm`` (with the package's ``sat_neg``)
+  and both differences; R1 and the out register load only on their strobes.
+
+Verilator simulates two-state values, so the X checks cannot fire in
+``make test``; they are there for four-state simulators.
 
 Verification
 ============

@@ -1,11 +1,15 @@
 // Assertions on the snap_select top level: output timing, status pulses, the
-// idle write channels and the integrator's protocol. Bound to snap_select.
+// idle write channels, the AR attributes, known outputs and the integrator's
+// protocol. Bound to snap_select.
 module snap_select_checker
   import snap_select_pkg::*;
 #(
-    parameter int unsigned N_OUTPUTS = 16,
-    parameter int unsigned SAMPLE_W  = 24,
-    parameter int unsigned XFADE_LEN = 64
+    parameter int unsigned N_OUTPUTS  = 16,
+    parameter int unsigned SAMPLE_W   = 24,
+    parameter int unsigned XFADE_LEN  = 64,
+    parameter int unsigned AXI_DATA_W = 32,
+    parameter int unsigned AXI_ADDR_W = 32,
+    parameter int unsigned AXI_ID_W   = 1
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -21,12 +25,54 @@ module snap_select_checker
     input logic                          fetch_busy,
     input logic                          shadow_valid,
     input logic                          xfade_active,
+    input logic [          AXI_ID_W-1:0] m_axi_awid,
+    input logic [        AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [                   7:0] m_axi_awlen,
+    input logic [                   2:0] m_axi_awsize,
+    input logic [                   1:0] m_axi_awburst,
+    input logic                          m_axi_awlock,
+    input logic [                   3:0] m_axi_awcache,
+    input logic [                   2:0] m_axi_awprot,
+    input logic [                   3:0] m_axi_awqos,
+    input logic [                   3:0] m_axi_awregion,
     input logic                          m_axi_awvalid,
+    input logic [        AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [      AXI_DATA_W/8-1:0] m_axi_wstrb,
+    input logic                          m_axi_wlast,
     input logic                          m_axi_wvalid,
     input logic                          m_axi_bready,
+    input logic [          AXI_ID_W-1:0] m_axi_arid,
+    input logic [        AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [                   7:0] m_axi_arlen,
+    input logic [                   2:0] m_axi_arsize,
+    input logic [                   1:0] m_axi_arburst,
+    input logic                          m_axi_arlock,
+    input logic [                   3:0] m_axi_arcache,
+    input logic [                   2:0] m_axi_arprot,
+    input logic [                   3:0] m_axi_arqos,
+    input logic [                   3:0] m_axi_arregion,
     input logic                          m_axi_arvalid,
     input logic                          m_axi_rready
 );
+
+  // The write-channel outputs, by channel, which the master holds at 0.
+  logic [AXI_ID_W+AXI_ADDR_W+30-1:0] aw_outputs;
+  logic [AXI_DATA_W+AXI_DATA_W/8+2-1:0] w_outputs;
+
+  assign aw_outputs = {
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awlock,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awqos,
+    m_axi_awregion,
+    m_axi_awvalid
+  };
+  assign w_outputs = {m_axi_wdata, m_axi_wstrb, m_axi_wlast, m_axi_wvalid};
 
   // verilog_format: off
   // The output register loads one clock after the tick edge, and only then.
@@ -86,10 +132,32 @@ module snap_select_checker
       else $error("xfade_active with XFADE_LEN = 1");
   end
 
-  // The master never writes.
+  // The master never writes: AWVALID, WVALID, BREADY and every other write output are 0.
   a_write_channels_idle: assert property (@(posedge clk) disable iff (!rst_n)
       !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
-    else $error("write channel not idle");
+    else $error("write channel not idle: AWVALID %0b WVALID %0b BREADY %0b", m_axi_awvalid,
+                m_axi_wvalid, m_axi_bready);
+
+  a_aw_outputs_zero: assert property (@(posedge clk) disable iff (!rst_n)
+      aw_outputs == '0)
+    else $error("m_axi_aw* not 0: AWID %0h AWADDR %0h AWLEN %0h AWSIZE %0h AWBURST %0h",
+                m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+                " AWLOCK %0h AWCACHE %0h AWPROT %0h AWQOS %0h AWREGION %0h", m_axi_awlock,
+                m_axi_awcache, m_axi_awprot, m_axi_awqos, m_axi_awregion);
+
+  a_w_outputs_zero: assert property (@(posedge clk) disable iff (!rst_n)
+      w_outputs == '0)
+    else $error("m_axi_w* not 0: WDATA %0h WSTRB %0h WLAST %0b", m_axi_wdata, m_axi_wstrb,
+                m_axi_wlast);
+
+  // The attributes of every read burst: ID 0, normal access, normal
+  // non-cacheable bufferable, unprivileged secure data, no QoS, no region.
+  a_ar_attributes: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arid == '0 && !m_axi_arlock && m_axi_arcache == AXI_ARCACHE_VALUE
+          && m_axi_arprot == AXI_ARPROT_VALUE && m_axi_arqos == '0 && m_axi_arregion == '0)
+    else $error("AR attributes not the fixed ones: ARID %0h ARLOCK %0b ARCACHE %4b ARPROT %3b",
+                m_axi_arid, m_axi_arlock, m_axi_arcache, m_axi_arprot, " ARQOS %0h ARREGION %0h",
+                m_axi_arqos, m_axi_arregion);
 
   a_no_read_traffic_when_idle: assert property (@(posedge clk) disable iff (!rst_n)
       !fetch_busy |-> !m_axi_arvalid && !m_axi_rready)
@@ -99,6 +167,28 @@ module snap_select_checker
       !$isunknown({out_pcm, out_tick, fetch_done, salvo_err, take_done, take_late,
                    fetch_busy, shadow_valid, xfade_active}))
     else $error("unknown value on an output out of reset");
+
+  // A two-state simulator (Verilator) turns X into 0 or 1, so these fire only
+  // in a four-state one.
+  a_axi_handshakes_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({m_axi_arvalid, m_axi_rready}))
+    else $error("unknown value out of reset: m_axi_arvalid %0b m_axi_rready %0b", m_axi_arvalid,
+                m_axi_rready);
+
+  a_axi_ar_payload_known: assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> !$isunknown({m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
+                                     m_axi_arid, m_axi_arcache, m_axi_arprot, m_axi_arlock,
+                                     m_axi_arqos, m_axi_arregion}))
+    else $error("unknown m_axi_ar* payload while ARVALID: ARADDR %0h ARLEN %0h ARSIZE %0h",
+                m_axi_araddr, m_axi_arlen, m_axi_arsize, " ARBURST %0h ARID %0h ARCACHE %0h",
+                m_axi_arburst, m_axi_arid, m_axi_arcache, " ARPROT %0h ARLOCK %0b ARQOS %0h",
+                m_axi_arprot, m_axi_arlock, m_axi_arqos, " ARREGION %0h", m_axi_arregion);
+
+  a_axi_write_outputs_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({aw_outputs, w_outputs, m_axi_bready}))
+    else $error("unknown value on m_axi_aw*, m_axi_w* or m_axi_bready out of reset:",
+                " AW {id .. valid} %0h W {data, strb, last, valid} %0h BREADY %0b", aw_outputs,
+                w_outputs, m_axi_bready);
 
   // The integrator's protocol.
   a_tick_spacing: assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,7 +211,10 @@ module snap_select_checker
 endmodule
 
 bind snap_select snap_select_checker #(
-    .N_OUTPUTS(N_OUTPUTS),
-    .SAMPLE_W (SAMPLE_W),
-    .XFADE_LEN(XFADE_LEN)
+    .N_OUTPUTS (N_OUTPUTS),
+    .SAMPLE_W  (SAMPLE_W),
+    .XFADE_LEN (XFADE_LEN),
+    .AXI_DATA_W(AXI_DATA_W),
+    .AXI_ADDR_W(AXI_ADDR_W),
+    .AXI_ID_W  (AXI_ID_W)
 ) u_snap_select_checker (.*);

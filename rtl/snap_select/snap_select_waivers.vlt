@@ -22,10 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/ss_mix_channel.sv" -match "Signal is not us
 // wrapping so that the range assertion sees it.
 lint_off -rule UNUSEDSIGNAL -file "*/ss_mix_channel.sv" -match "Bits of signal are not used: 'pre_shift_sum'*"
 
-// The mix channel checker checks the select and mute fields of each code;
-// every invert value is legal, so it leaves that bit unread.
-lint_off -rule UNUSEDSIGNAL -file "*/ss_mix_channel_checker.sv" -match "Bits of signal are not used: 'code_*'*"
-
 // The take control wrapper sizes the commit bus for one output and ties its
 // tables off; take control reads none of them.
 lint_off -rule UNUSEDSIGNAL -file "*/ss_commit_if.sv" -match "Signal is not used: 'shadow_entry'"

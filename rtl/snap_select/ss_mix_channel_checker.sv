@@ -1,6 +1,7 @@
-// Assertions for ss_mix_channel: the mix never needs saturation, R1 and the
-// out register load only on their strobes, and the inputs the channel relies
-// on (legal selects, weights within L) hold at each tick edge.
+// Assertions for ss_mix_channel: stage A loads R1 with the slot values and
+// their differences, the mix never needs saturation, R1 and the out register
+// load only on their strobes, and the inputs the channel relies on (legal
+// selects, weights within L) hold at each tick edge.
 module ss_mix_channel_checker
   import snap_select_pkg::*;
 #(
@@ -9,19 +10,20 @@ module ss_mix_channel_checker
     parameter  int unsigned XFADE_LEN = 64,
     // Width of the unit's pre-shift sum.
     parameter  int unsigned SUM_W     = 32,
-    localparam int unsigned WEIGHT_W  = clog2_min1(XFADE_LEN)
+    localparam int unsigned WEIGHT_W  = clog2_min1(XFADE_LEN),
+    localparam int unsigned DIFF_W    = SAMPLE_W + 1
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          sample_tick,
-    input logic                                          out_load,
-    // Only the select and mute fields are checked.
-    input entry_t                                        code_target,
-    input entry_t      [N_OTHER_SLOTS-1:0]               code_other,
-    input logic        [N_OTHER_SLOTS-1:0][WEIGHT_W-1:0] weight_other,
-    input logic signed [     SAMPLE_W-1:0]               out_sample,
-    input logic signed [     SAMPLE_W-1:0]               r1_target,
-    input logic signed [        SUM_W-1:0]               pre_shift_sum
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              sample_tick,
+    input logic                                              out_load,
+    input logic        [N_INPUTS*SAMPLE_W-1:0]               in_pcm,
+    input entry_t                                            code_target,
+    input entry_t      [    N_OTHER_SLOTS-1:0]               code_other,
+    input logic        [    N_OTHER_SLOTS-1:0][WEIGHT_W-1:0] weight_other,
+    input logic signed [         SAMPLE_W-1:0]               out_sample,
+    input logic signed [         SAMPLE_W-1:0]               r1_target,
+    input logic signed [            SUM_W-1:0]               pre_shift_sum
 );
 
   // The sums whose arithmetic shift by log2(L) fits SAMPLE_W:
@@ -32,7 +34,53 @@ module ss_mix_channel_checker
   localparam logic signed [SUM_W-1:0] SUM_LOWEST = SAMPLE_MIN_WIDE * MIX_SCALE;
   localparam logic signed [SUM_W-1:0] SUM_HIGHEST = SAMPLE_MAX_WIDE * MIX_SCALE + MIX_SCALE - 1;
 
+  // The value of a source code for the samples on in_pcm: 0 if muted, else
+  // the selected input, negated with saturation if inverted. A select at or
+  // above N_INPUTS reads 0 here; a_select_in_range reports it.
+  function automatic logic signed [SAMPLE_W-1:0] code_value(entry_t code,
+                                                            logic [N_INPUTS*SAMPLE_W-1:0] samples);
+    logic signed [SAMPLE_W-1:0] selected;
+    selected = '0;
+    for (int unsigned input_idx = 0; input_idx < N_INPUTS; input_idx++) begin
+      if (32'(code.select) == input_idx) begin
+        selected = samples[input_idx*SAMPLE_W+:SAMPLE_W];
+      end
+    end
+    if (code.mute || 32'(code.select) >= N_INPUTS) begin
+      return '0;
+    end
+    if (code.invert) begin
+      return SAMPLE_W'(sat_neg(MAX_SAMPLE_W'(selected), SAMPLE_W));
+    end
+    return selected;
+  endfunction
+
+  // What R1 must hold after each tick edge, computed from the tick cycle's
+  // codes and samples and kept in registers for the clock after it.
+  logic                       tick_q;
+  logic signed [SAMPLE_W-1:0] expected_target_q;
+  logic signed [SAMPLE_W-1:0] target_value;
+
+  assign target_value = code_value(code_target, in_pcm);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_q            <= 1'b0;
+      expected_target_q <= '0;
+    end else begin
+      tick_q <= sample_tick;
+      if (sample_tick) begin
+        expected_target_q <= target_value;
+      end
+    end
+  end
+
   // verilog_format: off
+  a_r1_target_value: assert property (@(posedge clk) disable iff (!rst_n)
+      tick_q |-> r1_target == expected_target_q)
+    else $error("ss_mix_channel: R1 target value %0d after the tick edge, expected %0d",
+                r1_target, expected_target_q);
+
   // Convex weights keep the mix within the sample range, so the out register
   // takes it without saturation.
   a_sum_in_range: assert property (@(posedge clk) disable iff (!rst_n)
@@ -65,6 +113,20 @@ module ss_mix_channel_checker
     else $error("ss_mix_channel: unmuted code selects an input at or above N_INPUTS");
 
   if (XFADE_LEN > 1) begin : gen_crossfade_checks
+    // Each R1 difference: the other slot's value minus the target's.
+    logic signed [DIFF_W-1:0] expected_diff_q[N_OTHER_SLOTS];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        expected_diff_q <= '{default: '0};
+      end else if (sample_tick) begin
+        for (int unsigned other = 0; other < N_OTHER_SLOTS; other++) begin
+          expected_diff_q[other] <= DIFF_W'(code_value(code_other[other], in_pcm))
+              - DIFF_W'(target_value);
+        end
+      end
+    end
+
     // The target weight is L minus the others, so they may not exceed L.
     a_weights_within_scale: assert property (@(posedge clk) disable iff (!rst_n)
         sample_tick |-> 32'(weight_other[0]) + 32'(weight_other[1]) <= XFADE_LEN)
@@ -77,6 +139,14 @@ module ss_mix_channel_checker
     a_r1_diff_loads_on_tick: assert property (@(posedge clk) disable iff (!rst_n)
         !sample_tick |=> $stable(gen_crossfade.r1_diff))
       else $error("ss_mix_channel: R1 differences changed without a tick");
+
+    for (genvar other = 0; other < N_OTHER_SLOTS; other++) begin : gen_other_slot
+      a_r1_diff_value: assert property (@(posedge clk) disable iff (!rst_n)
+          tick_q |-> $signed(gen_crossfade.r1_diff[other]) == expected_diff_q[other])
+        else $error("ss_mix_channel: R1 difference of other slot %0d to the target is %0d,",
+                    other, $signed(gen_crossfade.r1_diff[other]), " expected %0d",
+                    expected_diff_q[other]);
+    end
 
     a_r1_weight_loads_on_tick: assert property (@(posedge clk) disable iff (!rst_n)
         !sample_tick |=> $stable(gen_crossfade.r1_weight))
@@ -101,6 +171,7 @@ bind ss_mix_channel ss_mix_channel_checker #(
     .rst_n        (rst_n),
     .sample_tick  (sample_tick),
     .out_load     (out_load),
+    .in_pcm       (in_pcm),
     .code_target  (code_target),
     .code_other   (code_other),
     .weight_other (weight_other),

@@ -1,6 +1,7 @@
 // Assertions on ss_xfade_ctrl: weights that sum to L, the ramp position, codes
 // and weights that move only at tick edges, the target against the active
-// table, the target choice on a commit, and xfade_active. Bound to ss_xfade_ctrl.
+// table, the target choice and eviction on a commit, the ramp weights, and
+// xfade_active. Bound to ss_xfade_ctrl.
 module ss_xfade_ctrl_checker
   import snap_select_pkg::*;
 #(
@@ -162,6 +163,12 @@ module ss_xfade_ctrl_checker
             && target_slot[output_idx] == target_slot_q && ramp_step[output_idx] == ramp_step_q)
       else $error("output %0d: crossfade state changed without a tick edge", output_idx);
 
+    a_mix_moves_on_ticks: assert property (@(posedge clk) disable iff (!rst_n)
+        !reset_seen_q && $changed({code_target[output_idx], code_other[output_idx],
+                                   weight_other[output_idx]}) |-> tick_q)
+      else $error("output %0d: mix bus codes or weights changed without a tick edge",
+                  output_idx);
+
     for (genvar slot = 0; slot < N_SLOTS; slot++) begin : gen_slot
       a_fading_below_full: assert property (@(posedge clk) disable iff (!rst_n)
           target_slot[output_idx] != SLOT_IDX_W'(slot) |->
@@ -185,49 +192,149 @@ module ss_xfade_ctrl_checker
     // The target choice needs three slots; with L = 1 slot 0 is always the
     // target and the two others stay silent.
     if (XFADE_LEN > 1) begin : gen_target_choice
-      // Rules 1 and 2, captured at the tick edge and checked on the next clock:
-      // the lowest slot already holding the new code (which keeps a reversal
-      // exact), else the lowest slot of weight 0.
-      logic [   N_SLOTS-1:0] holds_new_code;
-      logic [   N_SLOTS-1:0] weight_is_zero;
-      logic [SLOT_IDX_W-1:0] lowest_holding_slot;
-      logic [SLOT_IDX_W-1:0] lowest_zero_slot;
-      logic                  choice_due;
-      logic [SLOT_IDX_W-1:0] expected_target;
+      // The slot state at each tick edge, kept for the clock after it, where
+      // the target chosen and the step-1 weights are checked against it. In
+      // order: the lowest slot already holding the new code (which keeps a
+      // reversal exact), else the lowest slot of weight 0, else eviction: the
+      // lightest slot (lowest number on a tie) gives its weight to the
+      // heaviest of the other two (lowest number on a tie) and becomes the
+      // target.
+      logic        [N_SLOTS-1:0][SLOT_WEIGHT_W-1:0] start_weight_q;
+      logic        [N_SLOTS-1:0]                    held_new_code_q;
+      // Start weights of the ramp in progress, after any eviction.
+      logic        [N_SLOTS-1:0][SLOT_WEIGHT_W-1:0] ramp_weight_q;
 
-      always_comb begin
-        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
-          holds_new_code[slot] = (slot_code[output_idx][slot] == new_code[output_idx]);
-          weight_is_zero[slot] = (slot_weight[output_idx][slot] == '0);
-        end
-        lowest_holding_slot = '0;
-        lowest_zero_slot = '0;
-        for (int slot = N_SLOTS - 1; slot >= 0; slot--) begin
-          if (holds_new_code[slot]) begin
-            lowest_holding_slot = SLOT_IDX_W'(slot);
+      logic                                         any_holds;
+      logic                                         any_zero;
+      logic                                         evicting;
+      int unsigned                                  holding_slot;
+      int unsigned                                  zero_slot;
+      int unsigned                                  lightest_slot;
+      int unsigned                                  heaviest_other_slot;
+      int unsigned                                  third_slot;
+      int unsigned                                  expected_target;
+      int unsigned                                  adjusted_weight     [N_SLOTS];
+      int unsigned                                  first_step_weight   [N_SLOTS];
+      int unsigned                                  ramp_weight_expected[N_SLOTS];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          start_weight_q  <= '0;
+          held_new_code_q <= '0;
+          ramp_weight_q   <= '0;
+        end else begin
+          if (sample_tick) begin
+            start_weight_q <= slot_weight[output_idx];
+            for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+              held_new_code_q[slot] <= (slot_code[output_idx][slot] == new_code[output_idx]);
+            end
           end
-          if (weight_is_zero[slot]) begin
-            lowest_zero_slot = SLOT_IDX_W'(slot);
+          if (code_change_q[output_idx]) begin
+            for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+              ramp_weight_q[slot] <= SLOT_WEIGHT_W'(adjusted_weight[slot]);
+            end
           end
         end
       end
 
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          choice_due      <= 1'b0;
-          expected_target <= '0;
-        end else begin
-          choice_due <= code_change[output_idx] && (holds_new_code != '0 || weight_is_zero != '0);
-          expected_target <= (holds_new_code != '0) ? lowest_holding_slot : lowest_zero_slot;
+      always_comb begin
+        any_holds = 1'b0;
+        any_zero = 1'b0;
+        holding_slot = 0;
+        zero_slot = 0;
+        lightest_slot = 0;
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          if (held_new_code_q[slot] && !any_holds) begin
+            any_holds = 1'b1;
+            holding_slot = slot;
+          end
+          if (start_weight_q[slot] == '0 && !any_zero) begin
+            any_zero  = 1'b1;
+            zero_slot = slot;
+          end
+          if (start_weight_q[slot] < start_weight_q[lightest_slot]) begin
+            lightest_slot = slot;
+          end
+        end
+        heaviest_other_slot = (lightest_slot == 0) ? 1 : 0;
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          if (slot != lightest_slot
+              && start_weight_q[slot] > start_weight_q[heaviest_other_slot]) begin
+            heaviest_other_slot = slot;
+          end
+        end
+        third_slot = N_SLOTS * (N_SLOTS - 1) / 2 - lightest_slot - heaviest_other_slot;
+        evicting = !any_holds && !any_zero;
+        expected_target = any_holds ? holding_slot : (any_zero ? zero_slot : lightest_slot);
+
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          adjusted_weight[slot] = 32'(start_weight_q[slot]);
+        end
+        if (evicting) begin
+          adjusted_weight[heaviest_other_slot] = 32'(start_weight_q[heaviest_other_slot])
+              + 32'(start_weight_q[lightest_slot]);
+          adjusted_weight[lightest_slot] = 0;
+        end
+
+        // A slot that is not the target has (a_k * (L - j) + L/2) >> S at
+        // step j, a_k its start weight.
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          first_step_weight[slot] =
+              (adjusted_weight[slot] * (XFADE_LEN - 1) + XFADE_LEN / 2) >> RAMP_SHIFT;
+          ramp_weight_expected[slot] = (32'(ramp_weight_q[slot])
+              * (XFADE_LEN - 32'(ramp_step[output_idx])) + XFADE_LEN / 2) >> RAMP_SHIFT;
         end
       end
 
       // verilog_format: off
       a_target_choice: assert property (@(posedge clk) disable iff (!rst_n)
-          choice_due |-> target_slot[output_idx] == expected_target)
-        else $error("output %0d: target slot %0d chosen, the rules give %0d", output_idx,
-                    target_slot[output_idx], expected_target);
+          code_change_q[output_idx] && !evicting |->
+              32'(target_slot[output_idx]) == expected_target)
+        else $error("output %0d: target slot %0d chosen, expected slot %0d, the lowest %s",
+                    output_idx, target_slot[output_idx], expected_target,
+                    any_holds ? "holding the new code" : "of weight 0");
+
+      a_evict_target: assert property (@(posedge clk) disable iff (!rst_n)
+          code_change_q[output_idx] && evicting |->
+              32'(target_slot[output_idx]) == lightest_slot)
+        else $error("output %0d: eviction from weights %0d, %0d, %0d chose slot %0d,",
+                    output_idx, start_weight_q[0], start_weight_q[1], start_weight_q[2],
+                    target_slot[output_idx], " expected the lightest slot %0d", lightest_slot);
+
+      a_evict_weights: assert property (@(posedge clk) disable iff (!rst_n)
+          code_change_q[output_idx] && evicting |->
+              32'(slot_weight[output_idx][heaviest_other_slot])
+                  == first_step_weight[heaviest_other_slot]
+              && 32'(slot_weight[output_idx][third_slot]) == first_step_weight[third_slot])
+        else $error("output %0d: eviction of slot %0d into slot %0d from weights %0d, %0d, %0d:",
+                    output_idx, lightest_slot, heaviest_other_slot, start_weight_q[0],
+                    start_weight_q[1], start_weight_q[2], " step 1 gives slot %0d weight %0d",
+                    heaviest_other_slot, slot_weight[output_idx][heaviest_other_slot],
+                    " (expected %0d) and slot %0d weight %0d (expected %0d)",
+                    first_step_weight[heaviest_other_slot], third_slot,
+                    slot_weight[output_idx][third_slot], first_step_weight[third_slot]);
       // verilog_format: on
+
+      for (genvar slot = 0; slot < N_SLOTS; slot++) begin : gen_ramp_slot
+        // verilog_format: off
+        a_ramp_start_weight: assert property (@(posedge clk) disable iff (!rst_n)
+            code_change_q[output_idx] && !evicting && expected_target != slot |->
+                32'(slot_weight[output_idx][slot]) == first_step_weight[slot])
+          else $error("output %0d: slot %0d has weight %0d at step 1 of a ramp from %0d,",
+                      output_idx, slot, slot_weight[output_idx][slot], start_weight_q[slot],
+                      " expected %0d", first_step_weight[slot]);
+
+        // Later steps and the rest state follow the same formula from the
+        // start weights kept at the ramp's first step.
+        a_ramp_weight: assert property (@(posedge clk) disable iff (!rst_n)
+            !reset_seen_q && !code_change_q[output_idx]
+                && 32'(target_slot[output_idx]) != slot |->
+                32'(slot_weight[output_idx][slot]) == ramp_weight_expected[slot])
+          else $error("output %0d: slot %0d has weight %0d at ramp step %0d from %0d,",
+                      output_idx, slot, slot_weight[output_idx][slot], ramp_step[output_idx],
+                      ramp_weight_q[slot], " expected %0d", ramp_weight_expected[slot]);
+        // verilog_format: on
+      end
     end else begin : gen_hard_cut
       // verilog_format: off
       a_cut_others_silent: assert property (@(posedge clk) disable iff (!rst_n)
@@ -239,10 +346,6 @@ module ss_xfade_ctrl_checker
   end
 
   // verilog_format: off
-  a_mix_moves_on_ticks: assert property (@(posedge clk) disable iff (!rst_n)
-      !reset_seen_q && $changed({code_target, code_other, weight_other}) |-> tick_q)
-    else $error("mix bus codes or weights changed without a tick edge");
-
   a_xfade_active_mid_ramp: assert property (@(posedge clk) disable iff (!rst_n)
       xfade_active == (mid_ramp != '0))
     else $error("xfade_active %0b while outputs mid-ramp are %0h", xfade_active, mid_ramp);

@@ -1,0 +1,753 @@
+"""Top-level crossfade tests of snap_select: every case loaded as a salvo over AXI and taken,
+out_pcm checked on every sample by the scoreboard of ss_top_env against the reference model,
+and the samples of each directed case checked again against the specification's arithmetic.
+"""
+
+from __future__ import annotations
+
+import functools
+from fractions import Fraction
+
+import cocotb
+import numpy as np
+
+from ss_model import SILENCE
+from ss_top_env import OUTPUT_LATENCY, TopEnv, make_entry, salvo_bytes, unpack
+
+TEST_TIMEOUT_MS = 400
+# Salvos go to fresh addresses, one 64-byte block each, in the low 64 KB the memory holds.
+SALVO_BASE = 0x1000
+SALVO_STRIDE = 0x40
+SALVO_BLOCKS = 0xE000 // SALVO_STRIDE
+N_SLOTS = 3
+
+
+# -- the specification's arithmetic ----------------------------------------------------
+
+
+def spec_value(entry: int, samples, sample_w: int) -> int:
+    """Value of an entry for one tick's samples: 0 when muted, saturating negation on invert."""
+    if entry & 0x08:
+        return 0
+    sample = int(samples[entry & 0x07])
+    if entry & 0x10:
+        most_negative = -(1 << (sample_w - 1))
+        return (1 << (sample_w - 1)) - 1 if sample == most_negative else -sample
+    return sample
+
+
+def spec_mix(values, weights, length: int) -> int:
+    """y = (sum of value_k * c_k + L/2) >> S, an arithmetic (flooring) shift."""
+    shift = length.bit_length() - 1
+    return (sum(int(v) * int(c) for v, c in zip(values, weights)) + length // 2) >> shift
+
+
+def spec_ramp(start, target: int, length: int, step: int) -> list[int]:
+    """Weights of ramp step j: c_k = (a_k*(L-j) + L/2) >> S off the target, the rest on it."""
+    shift = length.bit_length() - 1
+    weights = [(a * (length - step) + length // 2) >> shift for a in start]
+    weights[target] = 0
+    weights[target] = length - sum(weights)
+    return weights
+
+
+def ramp_rows(start, target: int, length: int) -> list[list[int]]:
+    """Weights of the samples n+1 .. n+L of a ramp started at tick n."""
+    return [spec_ramp(start, target, length, step) for step in range(1, length + 1)]
+
+
+def lowest_free_slot(weights) -> int:
+    """Target of a new code that no slot holds: the lowest-numbered slot of weight 0."""
+    free = [k for k in range(N_SLOTS) if weights[k] == 0]
+    assert free, f"no zero-weight slot in {weights}: the case would evict"
+    return free[0]
+
+
+# -- driving salvos ----------------------------------------------------------------------
+
+
+class XfadeBench:
+    """Salvo loading, takes aimed at a given tick, and the samples seen on out_pcm."""
+
+    def __init__(self, env: TopEnv):
+        self.env = env
+        self.params = env.params
+        self.length = env.params.xfade_len
+        self._block = 0
+
+    @property
+    def dut(self):
+        return self.env.dut
+
+    def _next_addr(self) -> int:
+        addr = SALVO_BASE + SALVO_STRIDE * (self._block % SALVO_BLOCKS)
+        self._block += 1
+        return addr
+
+    def codes(self) -> list[int]:
+        """Every select, plain then inverted: distinct, audible source codes."""
+        return [make_entry(select=s, invert=bool(i)) for i in (0, 1) for s in range(self.params.n_inputs)]
+
+    def rotation(self, offset: int) -> list[int]:
+        """Per output a source code; outputs differ and offsets differ on every output."""
+        codes = self.codes()
+        return [codes[(o + offset) % len(codes)] for o in range(self.params.n_outputs)]
+
+    def spread_samples(self) -> list[int]:
+        """Constant inputs with distinct, odd-offset values whose negations are distinct too."""
+        sample_w = self.params.sample_w
+        return [(i + 1) * (1 << (sample_w - 5)) + 37 * i + 3 for i in range(self.params.n_inputs)]
+
+    def hold_samples(self, samples) -> None:
+        fixed = [int(s) for s in samples]
+        self.env.sample_source = lambda: fixed
+
+    async def apply(self, entries, at_tick: int | None = None) -> int:
+        """Fetch a salvo of entries over AXI and take it, so that it applies at tick at_tick
+        (at the first tick after the fetch when None). Returns the index n of that tick."""
+        env = self.env
+        entries = [int(e) for e in entries]
+        addr = self._next_addr()
+        env.write_salvo(addr, salvo_bytes(entries, self.params))
+        await env.wait_until(lambda: not env.fetch_busy_next)
+        rec = env.fetch(addr)
+        await env.wait_fetch(rec)
+        assert not rec.ignored and not rec.aborted, f"fetch of {addr:#x} did not run"
+        assert not rec.salvo_err, f"salvo at {addr:#x} rejected ({rec.reject_cause})"
+        if at_tick is not None:
+            assert env.tick_count <= at_tick, f"a take meant for tick {at_tick}; tick {env.tick_count} is next"
+            if env.tick_count < at_tick:
+                await env.wait_until(lambda: env.tick_count >= at_tick)
+            # The take is driven on the next clock; on the tick's own clock it would wait a tick.
+            assert env.next_tick_cycle > env.cycle + 1, f"no clock left for a take before tick {at_tick}"
+        commits = len(env.commit_log)
+        env.take()
+        await env.wait_until(lambda: len(env.commit_log) > commits)
+        commit = env.commit_log[-1]
+        assert commit["entries"] == entries, "the take applied another salvo"
+        if at_tick is not None:
+            assert commit["tick"] == at_tick, f"take applied at tick {commit['tick']}, meant for {at_tick}"
+        return commit["tick"]
+
+    async def _take_to_end(self, entries) -> int:
+        """Apply entries and let their ramp end; the first tick that finds it ended."""
+        first = await self.apply(entries)
+        await self.wait_tick(first + self.length)
+        return self.env.tick_count
+
+    async def steady(self, entries_a) -> int:
+        """From reset, A faded in to the end of its ramp: slot 1 holds A with weight L, slots 0
+        and 2 silence at weight 0. Returns the first tick at which a take finds that state.
+        (With XFADE_LEN = 1 the block keeps every source in slot 0; the slots named in these
+        cases then stand for the sources, whose weights are the same.)"""
+        return await self._take_to_end(entries_a)
+
+    async def example_start(self, entries_a, entries_x) -> int:
+        """From reset, X then A, each ramp run to its end: slot 0 holds A with weight L, slot 1
+        holds X and slot 2 silence, both at weight 0 (the start state of the worked examples)."""
+        await self._take_to_end(entries_x)
+        return await self._take_to_end(entries_a)
+
+    async def wait_tick(self, tick: int) -> None:
+        """Return in the cycle of tick `tick - 1`, or at once if it has passed."""
+        await self.env.wait_until(lambda: self.env.tick_count >= tick)
+
+    async def wait_sample(self, tick: int) -> None:
+        """Return once out_pcm has shown the sample of tick `tick`."""
+        await self.env.wait_until(lambda: len(self.env.observed_out) > tick)
+
+    def out(self, tick: int) -> list[int]:
+        """out_pcm of every output for the sample of tick `tick` (ticks count from reset)."""
+        return unpack(self.env.observed_out[tick], self.params.n_outputs, self.params.sample_w)
+
+    def samples(self, tick: int) -> list[int]:
+        return self.env.sample_log[tick]["samples"]
+
+    def xfade_active(self) -> int:
+        return int(self.dut.xfade_active.value)
+
+    def check_mix(self, first_tick: int, slots, rows, outputs=None, what: str = "") -> None:
+        """y(first_tick + i) of each output o against the spec's mix of the entries slots[o]
+        with the weights rows[i], on that tick's samples."""
+        p = self.params
+        outputs = range(p.n_outputs) if outputs is None else outputs
+        for index, weights in enumerate(rows):
+            tick = first_tick + index
+            samples = self.samples(tick)
+            actual = self.out(tick)
+            for o in outputs:
+                values = [spec_value(entry, samples, p.sample_w) for entry in slots[o]]
+                expected = spec_mix(values, weights, self.length)
+                assert actual[o] == expected, (
+                    f"{what}: output {o} at tick {tick} (row {index}) is {actual[o]}, "
+                    f"the spec gives {expected} (weights {weights}, values {values})"
+                )
+
+    async def check_rise(self, ramps: bool = True) -> None:
+        """Called in the cycle of a take's tick: xfade_active is high from the next cycle when
+        the take starts a ramp and L > 1, otherwise low."""
+        before = self.xfade_active()
+        await self.env.wait_cycles(1)
+        expected = int(ramps and self.length > 1) | before
+        actual = self.xfade_active()
+        assert actual == expected, f"xfade_active {actual} after the take, expected {expected}"
+
+    async def check_ramp_end(self, start_tick: int) -> None:
+        """xfade_active falls at the tick edge at which the ramp started at start_tick reaches
+        j = L (the edge of tick start_tick + L - 1) and is high up to it."""
+        env = self.env
+        last = start_tick + self.length - 1
+        if self.length > 1:
+            await self.wait_tick(last + 1)
+            assert env.sample_log[last]["cycle"] == env.cycle, f"the cycle of tick {last} has passed"
+            assert self.xfade_active() == 1, f"xfade_active low before the edge of tick {last}"
+        await env.wait_cycles(1)
+        assert self.xfade_active() == 0, f"xfade_active still high after the edge of tick {last}"
+
+
+async def start_bench(dut) -> XfadeBench:
+    env = TopEnv(dut)
+    await env.start()
+    return XfadeBench(env)
+
+
+def single_ramp_rows(length: int) -> list[list[int]]:
+    """From A alone in slot 1 to a new code in slot 0: weights of samples n .. n+L."""
+    return [[0, length, 0]] + ramp_rows([0, length, 0], 0, length)
+
+
+async def finish(bench: XfadeBench) -> None:
+    """Let every ramp end and the last sample reach out_pcm, then fail on any scoreboard error."""
+    await bench.env.settle()
+    await bench.env.wait_cycles(OUTPUT_LATENCY + 1)
+    bench.env.finish()
+
+
+# -- directed crossfade cases -----------------------------------------------------------------
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_select_mute_invert(dut):
+    """Every select plain and inverted, faded in from silence; the extremes inverted with
+    saturation; then every output muted, fading to 0."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    bench.hold_samples(bench.spread_samples())
+    entries = bench.rotation(0)
+    assert p.n_outputs < 2 * p.n_inputs or set(entries) == set(bench.codes())
+    await bench.wait_tick(3)
+    n = await bench.apply(entries)
+    await bench.check_rise()
+    await bench.check_ramp_end(n)
+    await bench.wait_sample(n + length + 2)
+    assert all(y == 0 for t in range(n + 1) for y in bench.out(t)), "an output left 0 before the first take"
+    # Reset leaves silence in slot 0 at weight L; the new code goes to slot 1.
+    slots = [[SILENCE, entry, SILENCE] for entry in entries]
+    rows = [[length, 0, 0]] + ramp_rows([length, 0, 0], 1, length) + [[0, length, 0]] * 2
+    bench.check_mix(n, slots, rows, what="fade-in from silence")
+
+    # The same settings on the extremes: only the inputs move, so the outputs follow at once.
+    extremes = [p.sample_min, p.sample_max, -1, 0, 1, 5, -7, 3][: p.n_inputs]
+    bench.hold_samples(extremes)
+    start = bench.env.tick_count
+    await bench.wait_sample(start + 1)
+    steady = bench.out(start + 1)
+    for o, entry in enumerate(entries):
+        expected = spec_value(entry, extremes, p.sample_w)
+        assert steady[o] == expected, f"output {o}, entry {entry:#04x}: {steady[o]}, expected {expected}"
+    # The specification's figures: sat_neg(most negative) = most positive, and the most
+    # positive inverts to -(2^(SAMPLE_W-1) - 1).
+    by_entry = {entry: steady[o] for o, entry in enumerate(entries)}
+    assert by_entry[make_entry(select=0, invert=True)] == p.sample_max
+    assert by_entry[make_entry(select=1, invert=True)] == -p.sample_max
+    assert by_entry[make_entry(select=0)] == p.sample_min
+    assert by_entry[make_entry(select=1)] == p.sample_max
+    if p.n_inputs >= 5:
+        assert by_entry[make_entry(select=2, invert=True)] == 1
+        assert by_entry[make_entry(select=3, invert=True)] == 0
+
+    # Mute with every select and invert: silence is held in slot 0, which becomes the target.
+    bench.hold_samples(bench.spread_samples())
+    await bench.wait_tick(bench.env.tick_count + 1)
+    muted = [make_entry(select=o % p.n_inputs, mute=True, invert=bool(o & 2)) for o in range(p.n_outputs)]
+    n = await bench.apply(muted)
+    await bench.check_rise()
+    await bench.check_ramp_end(n)
+    await bench.wait_sample(n + length + 2)
+    rows = [[0, length, 0]] + ramp_rows([0, length, 0], 0, length) + [[length, 0, 0]] * 2
+    bench.check_mix(n, slots, rows, what="mute")
+    assert all(y == 0 for y in bench.out(n + length + 2))
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_single(dut):
+    """One crossfade of every output on the same sample, on constant and on random full-scale
+    inputs; xfade_active rises at the take's edge and falls when the ramp reaches j = L."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    bench.hold_samples(bench.spread_samples())
+    entries_a, entries_b, entries_c = bench.rotation(0), bench.rotation(1), bench.rotation(2)
+    at = await bench.steady(entries_a)
+    n = await bench.apply(entries_b, at)
+    assert bench.xfade_active() == 0, "xfade_active high before the take's edge"
+    await bench.check_rise()
+    await bench.check_ramp_end(n)
+    await bench.wait_sample(n + length + 1)
+    slots = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+    rows = single_ramp_rows(length) + [[length, 0, 0]]
+    bench.check_mix(n, slots, rows, what="single crossfade")
+    if length == 1:
+        # Hard cut: the old source through sample n, the new one from sample n+1.
+        samples = bench.samples(n + 1)
+        assert bench.out(n + 1) == [spec_value(e, samples, p.sample_w) for e in entries_b]
+
+    # B to C on random full-scale inputs: C goes to slot 1, the lowest zero-weight slot.
+    bench.env.sample_source = bench.env.random_samples
+    n = await bench.apply(entries_c)
+    await bench.check_rise()
+    await bench.check_ramp_end(n)
+    await bench.wait_sample(n + length + 1)
+    slots = [[b, c, SILENCE] for b, c in zip(entries_b, entries_c)]
+    rows = [[length, 0, 0]] + ramp_rows([length, 0, 0], 1, length) + [[0, length, 0]]
+    bench.check_mix(n, slots, rows, what="crossfade on random inputs")
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_restart_mid_ramp(dut):
+    """A new take halfway (and a quarter of the way) through a crossfade restarts from the
+    current mix: both sources of the interrupted ramp stay live and fade out together."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    entries_a, entries_b, entries_c = (bench.rotation(k) for k in range(3))
+    for fraction, random_inputs in ((2, False), (4, True)):
+        if bench.env.tick_count:
+            await bench.env.reset()
+        bench.hold_samples(bench.spread_samples())
+        at = await bench.steady(entries_a)
+        if random_inputs:
+            bench.env.sample_source = bench.env.random_samples
+        n = await bench.apply(entries_b, at)
+        offset = max(length // fraction, 1)
+        m = await bench.apply(entries_c, n + offset)
+        start = spec_ramp([0, length, 0], 0, length, offset)
+        target = lowest_free_slot(start)
+        if length >= 4:
+            assert start[0] and start[1], f"the interrupted mix {start} should hold both sources"
+        await bench.check_ramp_end(m)
+        await bench.wait_sample(m + length + 1)
+        first_rows = single_ramp_rows(length)[:offset]
+        slots_ab = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+        bench.check_mix(n, slots_ab, first_rows, what="ramp before the restart")
+        slots = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+        for o in range(p.n_outputs):
+            slots[o][target] = entries_c[o]
+        final = [0, 0, 0]
+        final[target] = length
+        rows = [start] + ramp_rows(start, target, length) + [final]
+        bench.check_mix(m, slots, rows, what=f"restart after {offset} of {length} steps")
+        if not random_inputs:
+            # The first sample of the new ramp moves by no more than one ordinary ramp step.
+            samples = bench.samples(m)
+            before, after = bench.out(m), bench.out(m + 1)
+            for o in range(p.n_outputs):
+                values = [spec_value(e, samples, p.sample_w) for e in slots[o]]
+                spread = max(abs(v - values[target]) for v in values)
+                assert abs(after[o] - before[o]) <= -(-spread // length) + 1, f"output {o} jumps at the restart"
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_reversal(dut):
+    """A to B to A: A keeps its slot and its weight, so the return is exact and ends on A."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    entries_a, entries_b = bench.rotation(0), bench.rotation(1)
+    for offset, random_inputs in ((max(length // 4, 1), False), (max(length - 1, 1), True)):
+        if bench.env.tick_count:
+            await bench.env.reset()
+        bench.hold_samples(bench.spread_samples())
+        at = await bench.steady(entries_a)
+        if random_inputs:
+            bench.env.sample_source = bench.env.random_samples
+        n = await bench.apply(entries_b, at)
+        m = await bench.apply(entries_a, n + offset)
+        # Slot 1 still holds A: it becomes the target with the weights used for sample m.
+        start = spec_ramp([0, length, 0], 0, length, offset)
+        await bench.check_rise()
+        await bench.check_ramp_end(m)
+        await bench.wait_sample(m + length + 1)
+        slots = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+        bench.check_mix(n, slots, single_ramp_rows(length)[:offset], what="ramp to B")
+        rows = [start] + ramp_rows(start, 1, length) + [[0, length, 0]]
+        bench.check_mix(m, slots, rows, what=f"reversal after {offset} of {length} steps")
+        samples = bench.samples(m + length)
+        assert bench.out(m + length) == [spec_value(e, samples, p.sample_w) for e in entries_a]
+    await finish(bench)
+
+
+def eviction_sources(bench: XfadeBench) -> tuple[list[int], ...]:
+    """A, B, C, D per output from the first two inputs (near full scale, of opposite signs)
+    and their negations, in alternating signs: B, the source evicted, is of the other sign than
+    A and C, which receive its weight, so the eviction makes a large step."""
+    four = [
+        make_entry(select=0),
+        make_entry(select=0, invert=True),
+        make_entry(select=1, invert=True),
+        make_entry(select=1),
+    ]
+    per_output = [[four[(o + k) % 4] for k in range(4)] for o in range(bench.params.n_outputs)]
+    return tuple([row[k] for row in per_output] for k in range(4))
+
+
+def eviction_weights(length: int, first: int, second: int) -> list[int]:
+    """Weights at D's take when B is taken at n, C at n+first and D at n+first+second."""
+    after_b = spec_ramp([0, length, 0], 0, length, first)
+    return spec_ramp(after_b, 2, length, second)
+
+
+@functools.cache
+def eviction_offsets(length: int) -> tuple[tuple[int, int], ...]:
+    """Take offsets (B to C, C to D) of the eviction cases: three takes on consecutive ticks
+    (a tie for the lightest slot); the largest lightest weight; and, where the arithmetic
+    allows it, a tie between the two heavier slots."""
+    pairs = [(first, second) for first in range(1, length) for second in range(1, length)]
+    evicting = [pair for pair in pairs if min(eviction_weights(length, *pair)) > 0]
+    worst = max(evicting, key=lambda pair: min(eviction_weights(length, *pair)))
+    cases = [(1, 1)] + ([worst] if worst != (1, 1) else [])
+
+    def heavy_tie(pair) -> bool:
+        weights = sorted(eviction_weights(length, *pair))
+        return weights[1] == weights[2]
+
+    tied = [pair for pair in evicting if heavy_tie(pair)]
+    if tied:
+        cases.append(max(tied, key=lambda pair: min(eviction_weights(length, *pair))))
+    return tuple(cases)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_eviction(dut):
+    """Three takes inside one ramp: D finds no free slot, the lightest slot hands its weight to
+    the heaviest other and takes D. Every sample against the spec's arithmetic, and the step at
+    sample n+1 within a_l*(value_h - value_l)/L of the ordinary ramp step, plus one LSB."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    assert length >= 4, "an eviction needs three live weights, so XFADE_LEN >= 4"
+    entries_a, entries_b, entries_c, entries_d = eviction_sources(bench)
+    samples = [p.sample_max - 3, p.sample_min + 7] + bench.spread_samples()[2:]
+    for first, second in eviction_offsets(length):
+        if bench.env.tick_count:
+            await bench.env.reset()
+        bench.hold_samples(samples)
+        at = await bench.steady(entries_a)
+        n = await bench.apply(entries_b, at)
+        n_c = await bench.apply(entries_c, n + first)
+        n_d = await bench.apply(entries_d, n_c + second)
+        await bench.check_ramp_end(n_d)
+        await bench.wait_sample(n_d + length + 1)
+
+        # B goes to slot 0 and C to slot 2, the zero-weight slots; D finds none.
+        after_b = spec_ramp([0, length, 0], 0, length, first)
+        at_d = eviction_weights(length, first, second)
+        assert min(at_d) > 0, f"weights {at_d} at D's take: no eviction"
+        light = min(range(N_SLOTS), key=lambda k: (at_d[k], k))
+        heavy = max((k for k in range(N_SLOTS) if k != light), key=lambda k: (at_d[k], -k))
+        assert at_d[light] <= length // 3
+        start = list(at_d)
+        start[heavy] += start[light]
+        start[light] = 0
+        slots = [[b, a, c] for a, b, c in zip(entries_a, entries_b, entries_c)]
+        bench.check_mix(n, slots, single_ramp_rows(length)[:first], what="ramp to B")
+        bench.check_mix(n_c, slots, [after_b] + ramp_rows(after_b, 2, length)[: second - 1], what="ramp to C")
+        evicted = [list(row) for row in slots]
+        for o in range(p.n_outputs):
+            evicted[o][light] = entries_d[o]
+        final = [0, 0, 0]
+        final[light] = length
+        bench.check_mix(n_d, slots, [at_d], what="sample of D's take")
+        rows = ramp_rows(start, light, length) + [final]
+        bench.check_mix(n_d + 1, evicted, rows, what=f"eviction of slot {light} into slot {heavy}")
+
+        # The step at sample n+1 against the bound: the first ramp step from the adjusted
+        # weights, plus the evicted weight moved to the heaviest source, plus rounding.
+        first_step = spec_ramp(start, light, length, 1)
+        before, after = bench.out(n_d), bench.out(n_d + 1)
+        largest = 0
+        for o in range(p.n_outputs):
+            old = [spec_value(e, samples, p.sample_w) for e in slots[o]]
+            new = [spec_value(e, samples, p.sample_w) for e in evicted[o]]
+            ordinary = Fraction(sum((c - a) * v for c, a, v in zip(first_step, start, new)), length)
+            eviction = Fraction(at_d[light] * (old[heavy] - old[light]), length)
+            step = after[o] - before[o]
+            assert abs(step - ordinary) <= abs(eviction) + 1, (
+                f"output {o}: step {step} at the eviction, ordinary step {float(ordinary):.1f}, "
+                f"bound {float(abs(eviction)):.1f} + 1"
+            )
+            largest = max(largest, abs(eviction))
+        dut._log.info(
+            "eviction after offsets %d, %d: a_l = %d, largest eviction step %.0f",
+            first,
+            second,
+            at_d[light],
+            float(largest),
+        )
+    assert bench.env.stats["evictions"] >= len(eviction_offsets(length)) * p.n_outputs
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_take_without_change(dut):
+    """A take that changes no output starts no ramp; one taken mid-ramp lets the ramp run on."""
+    bench = await start_bench(dut)
+    length = bench.length
+    bench.hold_samples(bench.spread_samples())
+    entries_a, entries_b = bench.rotation(0), bench.rotation(1)
+    at = await bench.steady(entries_a)
+    n = await bench.apply(entries_a, at)
+    await bench.check_rise(ramps=False)
+    await bench.wait_sample(n + 3)
+    slots = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+    bench.check_mix(n, slots, [[0, length, 0]] * 4, what="take of the active settings")
+    assert bench.xfade_active() == 0
+
+    n = await bench.apply(entries_b)
+    offset = max(length // 2, 1)
+    m = await bench.apply(entries_b, n + offset)
+    if length > 1:
+        assert bench.xfade_active() == 1
+    await bench.check_ramp_end(n)
+    await bench.wait_sample(n + length + 1)
+    rows = single_ramp_rows(length) + [[length, 0, 0]]
+    bench.check_mix(n, slots, rows, what=f"ramp with a repeat take at tick {m}")
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_same_sample(dut):
+    """Every changed output starts its ramp on sample n+1 and the others hold; outputs changed
+    by a later take ramp from their own take, and xfade_active falls after the last ramp."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    bench.hold_samples(bench.spread_samples())
+    entries_a, entries_b = bench.rotation(0), bench.rotation(1)
+    at = await bench.steady(entries_a)
+    even = [o for o in range(p.n_outputs) if o % 2 == 0]
+    odd = [o for o in range(p.n_outputs) if o % 2]
+    half = [entries_b[o] if o % 2 == 0 else entries_a[o] for o in range(p.n_outputs)]
+    n = await bench.apply(half, at)
+    await bench.check_rise()
+    offset = max(length // 2, 1)
+    m = await bench.apply(entries_b, n + offset)
+    if length > 1:
+        await bench.wait_tick(n + length)
+        await bench.env.wait_cycles(1)
+        assert bench.xfade_active() == 1, "xfade_active fell while the second ramp runs"
+    await bench.check_ramp_end(m)
+    await bench.wait_sample(m + length + 1)
+
+    before, first = bench.out(n), bench.out(n + 1)
+    moved = {o for o in range(p.n_outputs) if before[o] != first[o]}
+    assert moved == set(even), f"outputs moving on sample n+1: {sorted(moved)}, changed: {even}"
+    slots = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+    tail = [[length, 0, 0]] * (m - n + 1)
+    bench.check_mix(n, slots, single_ramp_rows(length) + tail, outputs=even, what="outputs of the first take")
+    bench.check_mix(n, slots, [[0, length, 0]] * offset, outputs=odd, what="outputs held by the first take")
+    rows = single_ramp_rows(length) + [[length, 0, 0]]
+    bench.check_mix(m, slots, rows, outputs=odd, what="outputs of the second take")
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_muted_entries(dut):
+    """Entries that differ only while muted are one source: no crossfade, output held at 0."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    bench.hold_samples(bench.spread_samples())
+
+    def muted(offset: int) -> list[int]:
+        return [
+            make_entry(select=(o + offset) % p.n_inputs, mute=True, invert=bool((o + offset) & 1))
+            for o in range(p.n_outputs)
+        ]
+
+    # From reset every output is silent: muted entries of any select and invert change nothing.
+    await bench.wait_tick(2)
+    n = await bench.apply(muted(1))
+    await bench.check_rise(ramps=False)
+    await bench.wait_sample(n + 3)
+    assert all(y == 0 for t in range(n + 4) for y in bench.out(t))
+
+    # Half the outputs audible, the rest muted; then only the muted entries change.
+    entries_a = bench.rotation(0)
+    mixed = [entries_a[o] if o % 2 else muted(2)[o] for o in range(p.n_outputs)]
+    n = await bench.apply(mixed)
+    await bench.check_ramp_end(n)
+    relabelled = [entries_a[o] if o % 2 else muted(3)[o] for o in range(p.n_outputs)]
+    m = await bench.apply(relabelled)
+    await bench.check_rise(ramps=False)
+    await bench.wait_sample(m + 3)
+    slots = [[SILENCE, entry, SILENCE] for entry in mixed]
+    bench.check_mix(m, slots, [[0, length, 0]] * 4, what="muted entries relabelled")
+
+    # Muted entries relabelled again while the audible outputs ramp to other sources.
+    entries_b = bench.rotation(1)
+    both = [entries_b[o] if o % 2 else muted(4)[o] for o in range(p.n_outputs)]
+    k = await bench.apply(both)
+    await bench.check_ramp_end(k)
+    await bench.wait_sample(k + length + 1)
+    assert all(bench.out(t)[o] == 0 for t in range(k, k + length + 2) for o in range(0, p.n_outputs, 2))
+    # From (silence, A, silence) at weights (0, L, 0) B goes to slot 0.
+    slots = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+    rows = [[0, length, 0]] + ramp_rows([0, length, 0], 0, length) + [[length, 0, 0]]
+    bench.check_mix(k, slots, rows, outputs=range(1, p.n_outputs, 2), what="audible outputs")
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_mute_unmute(dut):
+    """Mute fades to 0 and unmute fades back; an unmute halfway through the fade restarts
+    from the current mix."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    bench.hold_samples(bench.spread_samples())
+    entries_a = bench.rotation(0)
+    mute = [make_entry(select=(o * 3) % p.n_inputs, mute=True, invert=bool(o & 1)) for o in range(p.n_outputs)]
+    at = await bench.steady(entries_a)
+    slots = [[SILENCE, a, SILENCE] for a in entries_a]
+    # Slot 0 holds silence, so the mute ramps there; the unmute finds A in slot 1.
+    n = await bench.apply(mute, at)
+    await bench.check_rise()
+    await bench.check_ramp_end(n)
+    m = await bench.apply(entries_a)
+    await bench.check_rise()
+    await bench.check_ramp_end(m)
+    await bench.wait_sample(m + length + 1)
+    rows = [[0, length, 0]] + ramp_rows([0, length, 0], 0, length)
+    rows += [[length, 0, 0]] * (m - n - length)
+    bench.check_mix(n, slots, rows, what="mute")
+    rows = [[length, 0, 0]] + ramp_rows([length, 0, 0], 1, length) + [[0, length, 0]]
+    bench.check_mix(m, slots, rows, what="unmute")
+
+    # Mute, and unmute halfway through the fade.
+    n = await bench.apply(mute)
+    offset = max(length // 2, 1)
+    m = await bench.apply(entries_a, n + offset)
+    start = spec_ramp([0, length, 0], 0, length, offset)
+    await bench.check_ramp_end(m)
+    await bench.wait_sample(m + length + 1)
+    rows = [start] + ramp_rows(start, 1, length) + [[0, length, 0]]
+    bench.check_mix(m, slots, rows, what="unmute halfway through the mute")
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_full_scale(dut):
+    """Ramps between full-scale inputs of both signs, saturated inversions included, then
+    random salvos taken inside running ramps on random full-scale inputs."""
+    bench = await start_bench(dut)
+    p = bench.params
+    length = bench.length
+    extremes = [p.sample_max, p.sample_min] + bench.spread_samples()[2:]
+    bench.hold_samples(extremes)
+    positive, negative = make_entry(select=0), make_entry(select=1)
+    # Inverting the most negative input gives positive full scale; the most positive inverts
+    # to -(2^(SAMPLE_W-1) - 1).
+    inv_negative, inv_positive = make_entry(select=1, invert=True), make_entry(select=0, invert=True)
+    entries_a = [positive if o % 2 == 0 else negative for o in range(p.n_outputs)]
+    entries_b = [negative if o % 2 == 0 else positive for o in range(p.n_outputs)]
+    entries_c = [inv_positive if o % 2 == 0 else inv_negative for o in range(p.n_outputs)]
+    at = await bench.steady(entries_a)
+    n = await bench.apply(entries_b, at)
+    offset = max(length // 2, 1)
+    m = await bench.apply(entries_c, n + offset)
+    await bench.check_ramp_end(m)
+    await bench.wait_sample(m + length + 1)
+    slots = [[b, a, SILENCE] for a, b in zip(entries_a, entries_b)]
+    bench.check_mix(n, slots, single_ramp_rows(length)[:offset], what="full-scale ramp")
+    start = spec_ramp([0, length, 0], 0, length, offset)
+    target = lowest_free_slot(start)
+    for o in range(p.n_outputs):
+        slots[o][target] = entries_c[o]
+    final = [0, 0, 0]
+    final[target] = length
+    bench.check_mix(m, slots, [start] + ramp_rows(start, target, length) + [final], what="full-scale restart")
+    ends = bench.out(m + length)
+    assert all(y == (-p.sample_max if o % 2 == 0 else p.sample_max) for o, y in enumerate(ends)), ends
+
+    # Random salvos taken 1 to L/4 + 1 ticks apart, on random inputs with the extremes mixed in.
+    rng = np.random.default_rng(bench.env.seed + 77)
+    bench.env.sample_source = bench.env.random_samples
+    for _ in range(6):
+        entries = [
+            make_entry(
+                select=int(rng.integers(0, p.n_inputs)),
+                mute=bool(rng.random() < 0.1),
+                invert=bool(rng.random() < 0.5),
+            )
+            for _ in range(p.n_outputs)
+        ]
+        await bench.apply(entries)
+        await bench.wait_tick(bench.env.tick_count + int(rng.integers(0, length // 4 + 1)))
+    await finish(bench)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def xfade_worked_examples_l4(dut):
+    """The specification's worked examples 1 to 3 at XFADE_LEN = 4 on every output, with the
+    weights of its tables and the outputs of example 1 as printed there."""
+    bench = await start_bench(dut)
+    p = bench.params
+    assert p.xfade_len == 4 and p.n_inputs >= 5, "the examples need XFADE_LEN = 4 and five inputs"
+    # A = 1000 and B = -1000 are the specification's; C and D are chosen here.
+    samples = [1000, -1000, 400, 2000, 0, 0, 0, 0][: p.n_inputs]
+    source_a, source_b, source_c, source_d, source_x = (make_entry(select=s) for s in range(5))
+
+    def every(entry: int) -> list[int]:
+        return [entry] * p.n_outputs
+
+    async def start_state() -> int:
+        if bench.env.tick_count:
+            await bench.env.reset()
+        bench.hold_samples(samples)
+        return await bench.example_start(every(source_a), every(source_x))
+
+    # Example 1: a plain ramp.
+    n = await bench.apply(every(source_b), await start_state())
+    await bench.wait_sample(n + 4)
+    assert [bench.out(n + j) for j in range(5)] == [every(y) for y in (1000, 500, 0, -500, -1000)]
+    slots = [[source_a, source_b, SILENCE]] * p.n_outputs
+    bench.check_mix(n, slots, [[4, 0, 0], [3, 1, 0], [2, 2, 0], [1, 3, 0], [0, 4, 0]], what="example 1")
+
+    # Example 2: from example 1 at step 2, a take selects C, the only zero-weight slot.
+    n = await bench.apply(every(source_b), await start_state())
+    m = await bench.apply(every(source_c), n + 2)
+    await bench.wait_sample(m + 4)
+    slots = [[source_a, source_b, source_c]] * p.n_outputs
+    rows = [[4, 0, 0], [3, 1, 0], [2, 2, 0], [2, 2, 0], [1, 1, 2], [1, 1, 2], [0, 0, 4]]
+    bench.check_mix(n, slots, rows, what="example 2")
+
+    # Example 3: C at step 1 of B's ramp, then D at step 1 of C's: slot 1 (B) is evicted,
+    # its weight goes to slot 0 (A) and slot 1 takes D.
+    n = await bench.apply(every(source_b), await start_state())
+    n_c = await bench.apply(every(source_c), n + 1)
+    n_d = await bench.apply(every(source_d), n_c + 1)
+    await bench.wait_sample(n_d + 4)
+    slots = [[source_a, source_b, source_c]] * p.n_outputs
+    bench.check_mix(n, slots, [[4, 0, 0], [3, 1, 0], [2, 1, 1]], what="example 3")
+    slots = [[source_a, source_d, source_c]] * p.n_outputs
+    rows = [[2, 1, 1], [2, 1, 1], [1, 3, 0], [0, 4, 0]]
+    bench.check_mix(n_d + 1, slots, rows, what="example 3 after the eviction")
+    # Sample n+1 differs from sample n by (D - B)/4, to within the rounding.
+    step = bench.out(n_d + 1)[0] - bench.out(n_d)[0]
+    assert abs(Fraction(step) - Fraction(2000 - -1000, 4)) <= 1, step
+    await finish(bench)

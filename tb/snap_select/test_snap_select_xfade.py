@@ -1,0 +1,79 @@
+"""pytest runners of the top-level crossfade tests (cocotb_snap_select_xfade): one build of
+snap_select per parameter set, each running the crossfade cases chosen for that set.
+"""
+
+import json
+
+import pytest
+
+from sim_runner import run_cocotb
+from ss_model import Params
+from ss_top_env import PARAMS_ENV
+
+TEST_MODULE = "cocotb_snap_select_xfade"
+
+# Cases that hold at every crossfade length.
+GENERIC = (
+    "xfade_single",
+    "xfade_select_mute_invert",
+    "xfade_restart_mid_ramp",
+    "xfade_reversal",
+    "xfade_take_without_change",
+    "xfade_same_sample",
+    "xfade_muted_entries",
+    "xfade_mute_unmute",
+    "xfade_full_scale",
+)
+# An eviction needs three live weights: XFADE_LEN >= 4.
+EVICTION = ("xfade_eviction",)
+
+# Every crossfade length of interest (1, 2, 4 for the worked examples, 64, 256), SAMPLE_W = 16
+# and 32 and N_INPUTS = 2 each run; builds dominate the cost, so the ends share builds: the
+# widest datapath (SAMPLE_W = 32 with XFADE_LEN = 256) and the narrowest one with a ramp
+# (N_INPUTS = 2, SAMPLE_W = 16, XFADE_LEN = 2). Heaviest first, so that two workers finish
+# together.
+PARAM_SETS = {
+    "defaults": (Params(), GENERIC + EVICTION),
+    "xfade_len_256_sample_w_32": (
+        Params(xfade_len=256, sample_w=32),
+        ("xfade_single", "xfade_full_scale") + EVICTION,
+    ),
+    "xfade_len_4": (Params(xfade_len=4), ("xfade_worked_examples_l4",) + GENERIC + EVICTION),
+    "xfade_len_2_sample_w_16_inputs_2": (Params(xfade_len=2, sample_w=16, n_inputs=2), GENERIC),
+    "xfade_len_1": (Params(xfade_len=1), GENERIC),
+}
+
+# Known design failures, (parameter set, cocotb test): reason. Each stays in the suite as a
+# strict xfail until the design is fixed.
+KNOWN_FAILURES: dict[tuple[str, str], str] = {}
+
+
+def _cases():
+    for set_name, (params, tests) in PARAM_SETS.items():
+        passing = [test for test in tests if (set_name, test) not in KNOWN_FAILURES]
+        if passing:
+            yield pytest.param(set_name, tuple(passing), id=set_name)
+        for test in tests:
+            reason = KNOWN_FAILURES.get((set_name, test))
+            if reason:
+                yield pytest.param(
+                    set_name, (test,), id=f"{set_name}-{test}", marks=pytest.mark.xfail(reason=reason, strict=True)
+                )
+
+
+@pytest.mark.parametrize("set_name, tests", list(_cases()))
+def test_snap_select_xfade(set_name, tests):
+    params = PARAM_SETS[set_name][0]
+    extra_env = {PARAMS_ENV: json.dumps(params.hdl())}
+    # One simulation runs every case of the set; a single xfail case runs by its own name, so
+    # that its results file differs from the group's.
+    if len(tests) > 1:
+        extra_env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests) + r")$"
+    run_cocotb(
+        toplevel="snap_select",
+        test_module=TEST_MODULE,
+        parameters=params.hdl(),
+        sources=None,
+        testcase=tests[0] if len(tests) == 1 else None,
+        extra_env=extra_env,
+    )

@@ -9,6 +9,7 @@ import hashlib
 import os
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -59,15 +60,23 @@ def run_cocotb(
     seed: int = DEFAULT_SEED,
     testcase: str | None = None,
     extra_env: dict | None = None,
+    testcases: tuple[str, ...] | list[str] | None = None,
 ) -> None:
     """Build toplevel (design, checkers and extra_sources) and run test_module on it.
 
     sources defaults to design_sources(); unit tests pass unit_sources(...). One build
     folder per toplevel, source list and parameter set, built under a lock so that
     pytest-xdist workers never build the same folder at once.
+    testcases runs several cocotb tests in one simulation (one alone runs by its name, so
+    that its results file differs from the group's).
     Fails the calling pytest test unless at least one cocotb test ran and none failed.
     """
     parameters = dict(parameters or {})
+    extra_env = dict(extra_env or {})
+    if testcases is not None and len(testcases) == 1:
+        testcase = testcases[0]
+    elif testcases is not None:
+        extra_env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(testcases) + r")$"
     sources = list(design_sources() if sources is None else sources) + [Path(p) for p in extra_sources]
     # The model depends on the toplevel, its sources and parameters, not on the test
     # module, so that test modules of one toplevel share their builds.
@@ -90,7 +99,7 @@ def run_cocotb(
             timescale=("1ns", "1ps"),
         )
     env = {"PYTHONPATH": os.pathsep.join([str(TB_DIR), os.environ.get("PYTHONPATH", "")])}
-    env.update(extra_env or {})
+    env.update(extra_env)
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -106,3 +115,23 @@ def run_cocotb(
     total, failed = get_results(results)
     assert total > 0, f"{test_module}: no cocotb test ran"
     assert failed == 0, f"{test_module}: {failed} of {total} cocotb tests failed"
+
+
+def grouped_cases(sets: dict, known_failures: dict) -> list:
+    """pytest cases of a test file that runs several cocotb tests per build.
+
+    sets maps a set name to (parameters, cocotb tests); known_failures maps (set name, test)
+    to the one-line reason of a known design failure. Each set gives one case, (name, tests),
+    of its other tests, and each known failure a case of its own, a strict xfail.
+    """
+    cases = []
+    for name, (_, tests) in sets.items():
+        passing = tuple(test for test in tests if (name, test) not in known_failures)
+        if passing:
+            cases.append(pytest.param(name, passing, id=name))
+        for test in tests:
+            reason = known_failures.get((name, test))
+            if reason:
+                mark = pytest.mark.xfail(reason=reason, strict=True)
+                cases.append(pytest.param(name, (test,), id=f"{name}-{test}", marks=mark))
+    return cases

@@ -6,7 +6,7 @@ import json
 
 import pytest
 
-from sim_runner import run_cocotb
+from sim_runner import grouped_cases, run_cocotb
 from ss_model import Params
 from ss_top_env import PARAMS_ENV
 
@@ -48,32 +48,14 @@ PARAM_SETS = {
 KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
-def _cases():
-    for set_name, (params, tests) in PARAM_SETS.items():
-        passing = [test for test in tests if (set_name, test) not in KNOWN_FAILURES]
-        if passing:
-            yield pytest.param(set_name, tuple(passing), id=set_name)
-        for test in tests:
-            reason = KNOWN_FAILURES.get((set_name, test))
-            if reason:
-                yield pytest.param(
-                    set_name, (test,), id=f"{set_name}-{test}", marks=pytest.mark.xfail(reason=reason, strict=True)
-                )
-
-
-@pytest.mark.parametrize("set_name, tests", list(_cases()))
+@pytest.mark.parametrize("set_name, tests", grouped_cases(PARAM_SETS, KNOWN_FAILURES))
 def test_snap_select_xfade(set_name, tests):
     params = PARAM_SETS[set_name][0]
-    extra_env = {PARAMS_ENV: json.dumps(params.hdl())}
-    # One simulation runs every case of the set; a single xfail case runs by its own name, so
-    # that its results file differs from the group's.
-    if len(tests) > 1:
-        extra_env["COCOTB_TEST_FILTER"] = r"\.(" + "|".join(tests) + r")$"
     run_cocotb(
         toplevel="snap_select",
         test_module=TEST_MODULE,
         parameters=params.hdl(),
         sources=None,
-        testcase=tests[0] if len(tests) == 1 else None,
-        extra_env=extra_env,
+        extra_env={PARAMS_ENV: json.dumps(params.hdl())},
+        testcases=tests,
     )

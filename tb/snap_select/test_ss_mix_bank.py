@@ -3,7 +3,7 @@
 import json
 
 import pytest
-from sim_runner import TB_DIR, run_cocotb, unit_sources
+from sim_runner import TB_DIR, grouped_cases, run_cocotb, unit_sources
 
 GENERIC = [
     "bank_reset_output_zero",
@@ -28,28 +28,15 @@ PARAMETER_SETS = {
 KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
-def cases():
-    for name, (parameters, tests) in PARAMETER_SETS.items():
-        passing = [test for test in tests if (name, test) not in KNOWN_FAILURES]
-        yield pytest.param(parameters, passing, id=name)
-        for test in tests:
-            reason = KNOWN_FAILURES.get((name, test))
-            if reason:
-                yield pytest.param(
-                    parameters, [test], id=f"{name}-{test}", marks=pytest.mark.xfail(reason=reason, strict=True)
-                )
-
-
-@pytest.mark.parametrize("parameters, tests", list(cases()))
-def test_ss_mix_bank(parameters, tests):
+@pytest.mark.parametrize("set_name, tests", grouped_cases(PARAMETER_SETS, KNOWN_FAILURES))
+def test_ss_mix_bank(set_name, tests):
+    parameters = PARAMETER_SETS[set_name][0]
     run_cocotb(
         "tb_ss_mix_bank",
         "cocotb_ss_mix_bank",
         parameters=parameters,
         sources=unit_sources("ss_mix_channel", "ss_mix_channel_checker", "ss_mix_bank"),
         extra_sources=[TB_DIR / "tb_ss_mix_bank.sv"],
-        extra_env={
-            "SS_HDL_PARAMS": json.dumps(parameters),
-            "COCOTB_TEST_FILTER": r"\.(" + "|".join(tests) + r")$",
-        },
+        extra_env={"SS_HDL_PARAMS": json.dumps(parameters)},
+        testcases=tests,
     )

@@ -3,7 +3,7 @@
 import json
 
 import pytest
-from sim_runner import run_cocotb, unit_sources
+from sim_runner import grouped_cases, run_cocotb, unit_sources
 
 TESTS = [
     "channel_reset_value",
@@ -17,37 +17,24 @@ TESTS = [
 
 # Together they cover SAMPLE_W 16, 24 and 32, N_INPUTS 2 and 8, XFADE_LEN 1, 2, 64 and 256.
 PARAMETER_SETS = {
-    "defaults": {"N_INPUTS": 8, "SAMPLE_W": 24, "XFADE_LEN": 64},
-    "in2_w16_len2": {"N_INPUTS": 2, "SAMPLE_W": 16, "XFADE_LEN": 2},
-    "w32_len256": {"N_INPUTS": 8, "SAMPLE_W": 32, "XFADE_LEN": 256},
-    "in2_len1": {"N_INPUTS": 2, "SAMPLE_W": 24, "XFADE_LEN": 1},
+    "defaults": ({"N_INPUTS": 8, "SAMPLE_W": 24, "XFADE_LEN": 64}, TESTS),
+    "in2_w16_len2": ({"N_INPUTS": 2, "SAMPLE_W": 16, "XFADE_LEN": 2}, TESTS),
+    "w32_len256": ({"N_INPUTS": 8, "SAMPLE_W": 32, "XFADE_LEN": 256}, TESTS),
+    "in2_len1": ({"N_INPUTS": 2, "SAMPLE_W": 24, "XFADE_LEN": 1}, TESTS),
 }
 
 # (parameter set, cocotb test) -> reason, for tests that fail because the design is wrong.
 KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
-def cases():
-    for name, parameters in PARAMETER_SETS.items():
-        passing = [test for test in TESTS if (name, test) not in KNOWN_FAILURES]
-        yield pytest.param(parameters, passing, id=name)
-        for test in TESTS:
-            reason = KNOWN_FAILURES.get((name, test))
-            if reason:
-                yield pytest.param(
-                    parameters, [test], id=f"{name}-{test}", marks=pytest.mark.xfail(reason=reason, strict=True)
-                )
-
-
-@pytest.mark.parametrize("parameters, tests", list(cases()))
-def test_ss_mix_channel(parameters, tests):
+@pytest.mark.parametrize("set_name, tests", grouped_cases(PARAMETER_SETS, KNOWN_FAILURES))
+def test_ss_mix_channel(set_name, tests):
+    parameters = PARAMETER_SETS[set_name][0]
     run_cocotb(
         "ss_mix_channel",
         "cocotb_ss_mix_channel",
         parameters=parameters,
         sources=unit_sources("ss_mix_channel", "ss_mix_channel_checker"),
-        extra_env={
-            "SS_HDL_PARAMS": json.dumps(parameters),
-            "COCOTB_TEST_FILTER": r"\.(" + "|".join(tests) + r")$",
-        },
+        extra_env={"SS_HDL_PARAMS": json.dumps(parameters)},
+        testcases=tests,
     )

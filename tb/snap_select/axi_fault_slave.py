@@ -30,6 +30,12 @@ just after the next rising edge, so its ARREADY and R-channel outputs behave
 as registers. A handshake happens at the rising edge that closes a cycle in
 which VALID and READY are both high.
 
+While no burst is open and ARVALID is low, an active slave does not wake at
+every clock: it waits for a change of ARVALID, of reset and of the master
+outputs it checks, and counts the clocks it slept from the simulation time.
+ARREADY, RDATA, RRESP, RLAST, RID and the write-channel garbage then hold
+their last values until the slave wakes.
+
 Handshake timing (``set_timing`` or the constructor):
 
 * ``zero_wait=True``: ARREADY is high in every cycle, the first beat of a
@@ -87,8 +93,8 @@ Rules checked on the master, every cycle out of reset:
   master must ignore.
 
 With ``idle_garbage`` (default on) the slave drives random RDATA, RRESP,
-RLAST and RID in cycles where RVALID is low, so that a master that samples
-the R channel without RVALID is caught.
+RLAST and RID in cycles where RVALID is low (new values in every cycle it is
+awake), so that a master that samples the R channel without RVALID is caught.
 """
 
 from __future__ import annotations
@@ -99,7 +105,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, First, RisingEdge
 from cocotb.utils import get_sim_time
 
 RESP_OKAY = 0b00
@@ -243,11 +249,30 @@ class AxiFaultSlave:
         self.next_burst = 0
         self.cycle = 0
 
-        self.data_width = len(self._sig("rdata"))
+        # Handles are looked up once: a look-up costs more than the value access itself.
+        self._arvalid = self._sig("arvalid")
+        self._arready = self._sig("arready")
+        self._rready = self._sig("rready")
+        self._rvalid = self._sig("rvalid")
+        self._rdata = self._sig("rdata")
+        self._rresp = self._sig("rresp")
+        self._rlast = self._sig("rlast")
+        self._rid = self._sig("rid")
+        self._ar_payload = [
+            (name, self._sig(name) if hasattr(dut, f"{prefix}_{name}") else None) for name in AR_PAYLOAD
+        ]
+        self.data_width = len(self._rdata)
         self.bus_bytes = self.data_width // 8
-        self.id_width = len(self._sig("rid"))
-        self._write_out = [name for name in WRITE_OUTPUTS if hasattr(dut, f"{prefix}_{name}")]
-        self._write_in = [name for name in WRITE_INPUTS if hasattr(dut, f"{prefix}_{name}")]
+        self.id_width = len(self._rid)
+        self._write_out = [(name, self._sig(name)) for name in WRITE_OUTPUTS if hasattr(dut, f"{prefix}_{name}")]
+        self._write_in = [
+            (self._sig(name), len(self._sig(name))) for name in WRITE_INPUTS if hasattr(dut, f"{prefix}_{name}")
+        ]
+        # Clock period in simulation steps, measured between two falling edges with no sleep
+        # between them, and the time of the last falling edge handled.
+        self._period: int | None = None
+        self._last_fall: int | None = None
+        self._slept = False
 
         self._bursts: deque[_Burst] = deque()
         self._clear_channel_state()
@@ -334,14 +359,14 @@ class AxiFaultSlave:
         return bool(self.reset.value) == self.reset_active_level
 
     def _drive_idle(self) -> None:
-        self._sig("arready").value = 0
-        self._sig("rvalid").value = 0
-        self._sig("rdata").value = 0
-        self._sig("rresp").value = 0
-        self._sig("rlast").value = 0
-        self._sig("rid").value = 0
-        for name in self._write_in:
-            self._sig(name).value = 0
+        self._arready.value = 0
+        self._rvalid.value = 0
+        self._rdata.value = 0
+        self._rresp.value = 0
+        self._rlast.value = 0
+        self._rid.value = 0
+        for handle, _width in self._write_in:
+            handle.value = 0
 
     def _word(self, addr: int) -> int:
         word_addr = addr - addr % self.bus_bytes
@@ -374,13 +399,7 @@ class AxiFaultSlave:
                 self._error(f"illegal WRAP burst at 0x{payload['araddr']:x}, {beats} beats")
 
     def _sample_ar(self) -> dict:
-        payload = {}
-        for name in AR_PAYLOAD:
-            if hasattr(self.dut, f"{self.prefix}_{name}"):
-                payload[name] = int(self._sig(name).value)
-            else:
-                payload[name] = 0
-        return payload
+        return {name: int(handle.value) if handle is not None else 0 for name, handle in self._ar_payload}
 
     def _present_next_beat(self) -> None:
         """Choose the beat driven in the next cycle when the R channel is free."""
@@ -404,7 +423,7 @@ class AxiFaultSlave:
         rising = RisingEdge(self.clock)
         while True:
             await falling
-            self.cycle += 1
+            self._count_cycle()
             if self._in_reset():
                 self._clear_channel_state()
                 await rising
@@ -417,27 +436,79 @@ class AxiFaultSlave:
             await rising
             if not self.passive:
                 self._drive_next()
+                if self._idle():
+                    await self._sleep()
+
+    def _count_cycle(self) -> None:
+        """Advance the cycle count at a falling edge, by the clocks slept through if any."""
+        now = get_sim_time()
+        if self._slept:
+            self.cycle += round((now - self._last_fall) / self._period)
+            self._slept = False
+        else:
+            if self._last_fall is not None:
+                self._period = now - self._last_fall
+            self.cycle += 1
+        self._last_fall = now
+
+    def _idle(self) -> bool:
+        """No AR pending, no burst open and no beat presented, with the period known."""
+        return (
+            self._period is not None
+            and not self._bursts
+            and self._r_beat is None
+            and self._held_ar is None
+            and not self._in_reset()
+        )
+
+    def _watched_active(self) -> bool:
+        """A master output the slave must see in the next cycle is not at its idle value."""
+        if bool(self._arvalid.value):
+            return True
+        if self.check_rready_window and bool(self._rready.value):
+            return True
+        if self.check_write_idle and any(int(handle.value) != 0 for _name, handle in self._write_out):
+            return True
+        return False
+
+    async def _sleep(self) -> None:
+        """Just after a rising edge: wait, with no clock callbacks, until ARVALID, reset or
+        a checked master output changes; the falling edge after that is handled as usual."""
+        watched = [self._arvalid]
+        if self.reset is not None:
+            watched.append(self.reset)
+        if self.check_rready_window:
+            watched.append(self._rready)
+        if self.check_write_idle:
+            watched.extend(handle for _name, handle in self._write_out)
+        # A change made at this edge either shows in the values read here or, if it comes in
+        # a later delta, fires one of the triggers, which are armed before this task yields.
+        if self._watched_active() or self._in_reset():
+            return
+        await First(*(handle.value_change for handle in watched))
+        self._slept = True
 
     def _sample_passive_channels(self) -> None:
         """In monitor mode the slave's side of both channels comes from the bus."""
-        self._ar_ready = int(self._sig("arready").value)
+        self._ar_ready = int(self._arready.value)
         self._r_beat = None
-        if self._bursts and bool(self._sig("rvalid").value):
+        rvalid = bool(self._rvalid.value)
+        if self._bursts and rvalid:
             burst = self._bursts[0]
             beat = burst.next_beat
             addr = self._beat_addr(burst.record, beat)
-            resp = int(self._sig("rresp").value)
-            last = bool(self._sig("rlast").value)
-            self._r_beat = (burst, beat, addr, int(self._sig("rdata").value), last, resp)
-            if bool(self._sig("rready").value):
+            resp = int(self._rresp.value)
+            last = bool(self._rlast.value)
+            self._r_beat = (burst, beat, addr, int(self._rdata.value), last, resp)
+            if bool(self._rready.value):
                 burst.next_beat += 1
-        elif bool(self._sig("rvalid").value) and bool(self._sig("rready").value):
+        elif rvalid and bool(self._rready.value):
             self._error("R beat taken with no burst open")
 
     def _sample_cycle(self) -> None:
         now_ns = int(get_sim_time(unit="ns"))
-        arvalid = bool(self._sig("arvalid").value)
-        rready = bool(self._sig("rready").value)
+        arvalid = bool(self._arvalid.value)
+        rready = bool(self._rready.value)
         payload = self._sample_ar() if arvalid else None
 
         # AR channel: hold and stability, one burst outstanding, legality.
@@ -464,8 +535,8 @@ class AxiFaultSlave:
                 self._error("RREADY high outside a burst")
 
         if self.check_write_idle:
-            for name in self._write_out:
-                if int(self._sig(name).value) != 0:
+            for name, handle in self._write_out:
+                if int(handle.value) != 0:
                     self._error(f"write channel output {self.prefix}_{name} is not 0")
 
         # Handshakes at the edge that closes this cycle. A beat taken now frees
@@ -524,21 +595,21 @@ class AxiFaultSlave:
         self._ar_ready = 1 if self.zero_wait or self.rng.random() < self.ar_ready_prob else 0
 
     def _drive_next(self) -> None:
-        self._sig("arready").value = self._ar_ready
+        self._arready.value = self._ar_ready
         if self._r_beat is not None:
             burst, _beat, _addr, data, last, resp = self._r_beat
-            self._sig("rvalid").value = 1
-            self._sig("rdata").value = data
-            self._sig("rresp").value = resp
-            self._sig("rlast").value = int(last)
-            self._sig("rid").value = burst.record.id % (1 << self.id_width)
+            self._rvalid.value = 1
+            self._rdata.value = data
+            self._rresp.value = resp
+            self._rlast.value = int(last)
+            self._rid.value = burst.record.id % (1 << self.id_width)
         else:
-            self._sig("rvalid").value = 0
+            self._rvalid.value = 0
             if self.idle_garbage:
-                self._sig("rdata").value = self.rng.getrandbits(self.data_width)
-                self._sig("rresp").value = self.rng.getrandbits(2)
-                self._sig("rlast").value = self.rng.getrandbits(1)
-                self._sig("rid").value = self.rng.getrandbits(self.id_width)
+                self._rdata.value = self.rng.getrandbits(self.data_width)
+                self._rresp.value = self.rng.getrandbits(2)
+                self._rlast.value = self.rng.getrandbits(1)
+                self._rid.value = self.rng.getrandbits(self.id_width)
         if self.drive_write_garbage:
-            for name in self._write_in:
-                self._sig(name).value = self.rng.getrandbits(len(self._sig(name)))
+            for handle, width in self._write_in:
+                handle.value = self.rng.getrandbits(width)

@@ -9,6 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from ss_model import SILENCE, Params, code_value, sat_neg
@@ -121,9 +122,11 @@ class ChannelBench:
 
     async def start(self):
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.sample_tick.value = 0
-        dut.out_load.value = 0
+        # clk, rst_n and every input are 0 from time 0, written at once: a scheduled write
+        # would reach the model only after its first evaluation, where a rising edge of the
+        # random clk could sample a random rst_n.
+        for name in ("clk", "rst_n", "sample_tick", "out_load", "in_pcm", "code_target", "code_other", "weight_other"):
+            getattr(dut, name).value = Immediate(0)
         self.drive_noise()
         Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()
         await self.reset()

@@ -14,6 +14,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiRam
@@ -135,11 +136,17 @@ class FetchBench:
             self.slave = AxiFaultSlave(dut, dut.clk, reset=dut.rst_n, mem_size=MEM_SIZE, seed=seed, **slave_args)
 
     async def start(self) -> None:
-        Clock(self.dut.clk, CLK_NS, unit="ns").start()
-        self.dut.fetch_ctrl_accept.value = 0
-        self.dut.fetch_ctrl_start.value = 0
-        self.dut.salvo_addr.value = 0
-        self.dut.rst_n.value = 0
+        dut = self.dut
+        # clk, rst_n and every input are 0 from time 0, written at once: a scheduled write
+        # would reach the model only after its first evaluation, where a rising edge of the
+        # random clk could sample a random rst_n.
+        # The memory model drives the AXI inputs from its first clock on.
+        slave_side = ("awready", "wready", "bid", "bresp", "bvalid")
+        slave_side += ("arready", "rid", "rdata", "rresp", "rlast", "rvalid")
+        inputs = ("fetch_ctrl_accept", "fetch_ctrl_start", "salvo_addr", *(f"m_axi_{name}" for name in slave_side))
+        for name in ("clk", "rst_n", *inputs):
+            getattr(dut, name).value = Immediate(0)
+        Clock(dut.clk, CLK_NS, unit="ns").start()
         cocotb.start_soon(self._monitor())
         await self.reset(4)
 

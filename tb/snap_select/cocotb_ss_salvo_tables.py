@@ -14,6 +14,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from ss_model import ENTRY_MUTED, Params
@@ -85,7 +86,22 @@ class TablesBench:
         self.cycles = 0
 
     async def start(self) -> None:
-        Clock(self.dut.clk, CLK_NS, unit="ns").start()
+        dut = self.dut
+        # clk, rst_n and every input are 0 from time 0, written at once: a scheduled write
+        # would reach the model only after its first evaluation, where a rising edge of the
+        # random clk could sample a random rst_n.
+        for name in (
+            "clk",
+            "rst_n",
+            "entry_wr_invalidate",
+            "entry_wr_wr_en",
+            "entry_wr_wr_beat",
+            "entry_wr_wr_entry",
+            "entry_wr_validate",
+            "commit_bus_commit",
+        ):
+            getattr(dut, name).value = Immediate(0)
+        Clock(dut.clk, CLK_NS, unit="ns").start()
         # Registers start from random values; nothing is checked before the first reset edge.
         self._drive(Ops(reset=True))
         for _ in range(3):

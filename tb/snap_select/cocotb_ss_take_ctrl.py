@@ -13,6 +13,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from ss_model import EdgeResult, OrderingModel
@@ -113,10 +114,13 @@ class TakeBench:
         self.origin = 0
 
     async def start(self) -> None:
+        # clk, rst_n and every input are 0 from time 0, written at once: a scheduled write
+        # would reach the model only after its first evaluation, where a rising edge of the
+        # random clk could sample a random rst_n.
+        inputs = ("sample_tick", "fetch", "take", "fetch_ctrl_done", "fetch_ctrl_err", "commit_bus_shadow_valid")
+        for name in ("clk", "rst_n", *inputs):
+            getattr(self.dut, name).value = Immediate(0)
         Clock(self.dut.clk, CLK_NS, unit="ns").start()
-        for name in ("sample_tick", "fetch", "take", "fetch_ctrl_done", "fetch_ctrl_err", "commit_bus_shadow_valid"):
-            getattr(self.dut, name).value = 0
-        self.dut.rst_n.value = 0
         # Registers start random; nothing is compared before the first reset edge.
         for _ in range(2):
             await RisingEdge(self.dut.clk)

@@ -13,6 +13,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, First, ReadOnly, RisingEdge, Timer
 from ss_model import ENTRY_MUTED, SILENCE, Params, XfadeModel, code_value, entry_to_code
@@ -97,10 +98,11 @@ class XfadeBench:
     async def start(self):
         """Clock and the first reset; nothing is checked before that reset."""
         dut = self.dut
-        dut.rst_n.value = 0
-        dut.sample_tick.value = 0
-        dut.commit.value = 0
-        dut.shadow_valid.value = 0
+        # clk, rst_n and every input are 0 from time 0, written at once: a scheduled write
+        # would reach the model only after its first evaluation, where a rising edge of the
+        # random clk could sample a random rst_n.
+        for name in ("clk", "rst_n", "sample_tick", "commit", "shadow_valid", "shadow_entry", "active_entry"):
+            getattr(dut, name).value = Immediate(0)
         dut.shadow_entry.value = self.pack_entries(self.random_entries())
         dut.active_entry.value = self.pack_entries(self.active)
         Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start()

@@ -12,6 +12,7 @@ import random
 from collections import Counter, deque
 from dataclasses import dataclass, field
 
+import cocotb
 import numpy as np
 from cocotb import start_soon
 from cocotb.clock import Clock
@@ -215,7 +216,9 @@ class TopEnv:
         self.dut = dut
         self.params = params_from_env(dut)
         p = self.params
-        self.seed = int(seed if seed is not None else os.environ.get("RANDOM_SEED", 1))
+        # In a test cocotb.RANDOM_SEED is derived from COCOTB_RANDOM_SEED, which the runner sets,
+        # and the test's name: each run seed and each test has its own stimulus.
+        self.seed = int(seed if seed is not None else cocotb.RANDOM_SEED)
         self.rng = np.random.default_rng(self.seed)
         self.pyrng = random.Random(self.seed)
         self.memory_kind = memory
@@ -238,7 +241,11 @@ class TopEnv:
         self._prev_take = False
         self._prev_tick = False
         self._driven: dict[str, int] = {}
-        self._waiters: list[tuple] = []
+        self._waiters: list[tuple] = []  # (predicate, event, target cycle or None)
+        # Commands queued and waits begun so far, and whether a fetch's event was set in this
+        # cycle: the fast-forward guard compares the count across a stretch.
+        self._requests = 0
+        self._woken = False
 
         self.checking = False  # set at the first edge that samples rst_n low
         self.errors: list[str] = []
@@ -326,11 +333,13 @@ class TopEnv:
         assert 0 <= addr < (1 << self.params.axi_addr_w)
         rec = FetchRecord(addr=addr, expect_fault=expect_fault, expect_bursts=expect_bursts)
         self._cmd_fetch = rec
+        self._requests += 1
         return rec
 
     def take(self) -> None:
         """Queue a take pulse for the next clock."""
         self._cmd_take = True
+        self._requests += 1
 
     @property
     def fetch_busy_next(self) -> bool:
@@ -343,6 +352,7 @@ class TopEnv:
     async def reset(self, cycles: int = DEFAULT_RESET_CYCLES) -> None:
         """Hold rst_n low for the given clocks from the next one, then wait for release."""
         self._reset_left = cycles
+        self._requests += 1
         await self.wait_until(lambda: self._reset_left == 0)
         await self.wait_cycles(1)
 
@@ -359,6 +369,7 @@ class TopEnv:
             return
         event = Event()
         self._waiters.append((predicate, event, target_cycle))
+        self._requests += 1
         await event.wait()
 
     async def wait_cycles(self, count: int) -> None:
@@ -376,6 +387,8 @@ class TopEnv:
         await self.wait_until(lambda: self.tick_count >= target)
 
     async def wait_fetch(self, rec: FetchRecord) -> FetchRecord:
+        if not rec.done_event.is_set():
+            self._requests += 1
         await rec.done_event.wait()
         return rec
 
@@ -425,9 +438,13 @@ class TopEnv:
                 obs.update((name, int(handle.value)) for name, handle in axi_read)
             obs.update((name, int(handle.value)) for name, handle in axi_write)
             self._scoreboard(drive, obs)
-            self._release_waiters()
-            quiet = self._quiet_cycles(drive, obs)
+            # A released waiter's coroutine runs only once this loop awaits, and may then queue
+            # a command or wait for a cycle close ahead: no fast-forward from a releasing cycle.
+            released = self._release_waiters() or self._woken
+            self._woken = False
+            quiet = 0 if released else self._quiet_cycles(drive, obs)
             if quiet:
+                requests = self._requests
                 # Nothing is driven and nothing may change until the last quiet cycle: wait
                 # for its rising edge in one go, and fail on any change of an output before.
                 # A timer to the falling edge of the last quiet cycle costs one callback, where
@@ -437,18 +454,31 @@ class TopEnv:
                 fired = await First(stretch, *changes)
                 if fired is not stretch:
                     self._fail(f"{changes.get(fired, 'an output')} changed in a cycle where nothing may change")
+                if self._requests != requests:
+                    self._fail(
+                        f"a command or a wait was issued inside a fast-forwarded stretch of {quiet} cycles "
+                        "and would be served late"
+                    )
                 # With every input low and no fetch in progress the ordering model reaches
                 # a fixed point at the first quiet edge: one call checks them all.
                 self.cycle += 1
                 self._quiet_edge()
                 self.cycle += quiet - 2
 
-    def _release_waiters(self) -> None:
-        if self._waiters:
-            ready = [entry for entry in self._waiters if entry[0]()]
-            for entry in ready:
-                self._waiters.remove(entry)
-                entry[1].set()
+    def _release_waiters(self) -> bool:
+        """Wake every waiter whose predicate holds; True if any was woken."""
+        if not self._waiters:
+            return False
+        ready = [entry for entry in self._waiters if entry[0]()]
+        for entry in ready:
+            self._waiters.remove(entry)
+            entry[1].set()
+        return bool(ready)
+
+    def _fetch_ended(self, rec: FetchRecord) -> None:
+        """Wake the waits on a fetch; like a released waiter, this stops the fast-forward."""
+        rec.done_event.set()
+        self._woken = True
 
     def _quiet_cycles(self, drive: dict, obs: dict) -> int:
         """How many cycles after this one are quiet: no input changes, no expected output
@@ -671,17 +701,17 @@ class TopEnv:
         if rec.salvo_err:
             self.stats[f"reject_{rec.reject_cause}"] += 1
         self.active_fetch = None
-        rec.done_event.set()
+        self._fetch_ended(rec)
 
     def _reset_edge(self, drive: dict) -> None:
         """An edge that samples rst_n low: everything returns to the reset state."""
         rec = self.active_fetch
         if rec is not None:
             rec.aborted = True
-            rec.done_event.set()
+            self._fetch_ended(rec)
         if drive["fetch"] is not None:
             drive["fetch"].ignored = True
-            drive["fetch"].done_event.set()
+            self._fetch_ended(drive["fetch"])
         if self.checking:
             self.stats["reset_edges"] += 1
         self.checking = True
@@ -704,7 +734,7 @@ class TopEnv:
                 self._accept_fetch(rec)
             else:
                 rec.ignored = True
-                rec.done_event.set()
+                self._fetch_ended(rec)
                 self.stats["fetch_ignored"] += 1
         if result.start:
             started = self.active_fetch

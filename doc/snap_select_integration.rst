@@ -29,11 +29,10 @@ AXI_ID_W       1        1 .. 8
 Clock, reset and samples
 ========================
 
-* One clock, ``clk``, for audio and AXI; the block is timed for 300 MHz on
-  ASAP7 (see the README for the figure measured and the target that measured
-  it).
-* ``rst_n`` is synchronous, active low. Hold it for at least one clock. The
-  AXI slave must be reset with the block: a burst cut by reset is abandoned.
+* One clock, ``clk``, for audio and AXI, at 300 MHz on ASAP7. ``make synth``
+  synthesizes the block and times its setup paths at the slow corner before
+  placement; the README gives the figures.
+* ``rst_n`` is synchronous, active low; see *Reset* below.
 * ``sample_tick`` is a one-clock pulse per sample, at least 64 clocks apart.
   ``in_pcm`` must be valid in the tick cycle; it is sampled at that edge and
   may change at any other time.
@@ -42,7 +41,16 @@ Clock, reset and samples
   before the next ``out_tick``. The latency from the tick cycle to the output
   is two clocks, on every output and during crossfades.
 
-After reset every output is 0 (muted) until the first take.
+Reset
+=====
+
+``rst_n`` is synchronous and active low. One clock low is enough, and it may
+come at any time, in the middle of a fetch or with a take held. It ends any
+fetch (reset the AXI slave with the block: a burst cut by reset is abandoned),
+drops pending and held takes, invalidates the shadow and mutes the active
+table. During and after reset ``out_pcm`` is 0 and every status output is low;
+a ``take`` is ignored until a fetch has completed. The first take fades the
+outputs in from silence.
 
 Salvo layout
 ============
@@ -83,7 +91,27 @@ Fetch and take
 3. Pulse ``take`` for one clock. At the next ``sample_tick`` (not one on the
    same clock as ``take``) the whole salvo becomes active and every changed
    output starts its crossfade on the same sample; ``take_done`` pulses one
-   clock after that tick.
+   clock after that tick. The sample of that tick is still the old mix; the
+   first changed sample appears with the next tick's ``out_tick``.
+
+Against a zero-wait memory, a 16-output salvo on a 32-bit bus is read as four
+beats in one burst and ``fetch_done`` is raised 7 clocks after the clock that
+samples ``fetch`` (the specification's limit is 20; ``make test`` measures it).
+
+::
+
+   clk           _|~|_|~|_|~|_|~|_ .. _|~|_|~|_|~|_ .. _|~|_|~|_|~|_|~|_
+   fetch         _|~~~|___________ .. _____________ .. _________________
+   fetch_busy    _____|~~~~~~~~~~~ .. ~~~~~|_______ .. _________________
+   fetch_done    _________________ .. _|~~~|_______ .. _________________
+   take          _________________ .. _|~~~|_______ .. _________________
+   sample_tick   _________________ .. _____________ .. _|~~~|___________
+   take_done     _________________ .. _____________ .. _____|~~~|_______
+   take_late     _________________ .. _____________ .. _____|~~~|_______
+   out_tick      _________________ .. _____________ .. _________|~~~|___
+
+   A take on the fetch_done clock is held and applies at the next tick,
+   with take_late.
 
 A ``take`` may also be given during a fetch, for example on the clock after
 ``fetch``: it is held, and applied on the first tick after ``fetch_done`` with
@@ -117,7 +145,8 @@ A take that arrives mid-crossfade restarts a full-length ramp from the
 current mix. Reversing to the previous source is exact. Only three takes
 that each change the same output within one crossfade force an *eviction*:
 the lightest of three live sources hands its weight to the heaviest, a step
-of at most a third of the difference between those two sources. Avoid it by
+of at most a third of the difference between those two sources, plus one
+LSB of rounding. Avoid it by
 spacing takes by ``XFADE_LEN`` samples.
 
 ``XFADE_LEN`` = 1 is a hard cut on the sample after the take.

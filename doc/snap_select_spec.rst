@@ -48,11 +48,11 @@ Block diagram
   | ss_salvo_fetch   |----------------->| ss_salvo_tables                       |
   | AXI4 read master |                  |  shadow[], shadow_valid, active[]     |
   | unpack, validate |  ss_fetch_ctrl_if+------------------+--------------------+
-  +--^----------+----+<------+                  ss_commit_if (commit, entries)
+  +--^----------+----+<------+          ss_commit_if (commit, pending, entries)
      | AR       | R          |                             |
    m_axi_ar*  m_axi_r*   +---+------------+        +-------v---------+
                          | ss_take_ctrl   |------->| ss_xfade_ctrl   |
-                         | fetch/take     | commit | 3 slots/output  |
+                         | fetch/take     |pending | 3 slots/output  |
                          | ordering       |        +-------+---------+
                          +----------------+                | ss_mix_if
   in_pcm --------------------------------------+   +-------v----------------+
@@ -77,7 +77,8 @@ ss_xfade_ctrl     per output: three source slots, their weights and the
 ss_mix_bank       ``N_OUTPUTS`` mix channels, ``out_tick``
 ss_mix_channel    one output: slot values, differences, weighted sum with
                   rounding; two register ranks
-ss_*_checker      assertions, bound to each unit and to the top
+ss_*_checker      assertions, bound to each unit but ss_mix_bank (to each
+                  of its channels instead) and to the top
 ================  ==========================================================
 
 Parameters
@@ -139,7 +140,7 @@ fetch_busy        out  1                      level: a fetch is accepted and
 shadow_valid      out  1                      level: the shadow holds an
                                               accepted salvo
 xfade_active      out  1                      level: some output is mid-ramp
-m_axi_*           --   see below              AXI4 master
+m_axi_*           i/o  see below              AXI4 master
 ================  ===  =====================  ===============================
 
 The AXI4 master carries every AXI4 signal except the USER signals, named
@@ -262,10 +263,10 @@ starts at the same edge:
    the target alone, and the output keeps that state until the next change.
 
 An output whose new code equals its current target code keeps its state,
-mid-ramp or not: a running ramp simply takes its next step. Each ``c_k(j)`` is non-increasing in j, and it is below
-``L`` for every j >= 1 because ``a_k * (L-1) + L/2 < L * L``. The numerator
-drops by ``a_k`` per step, so a running subtraction produces it without a
-multiplier.
+mid-ramp or not: a running ramp simply takes its next step. Each ``c_k(j)``
+is non-increasing in j, and it is below ``L`` for every j >= 1 because
+``a_k * (L-1) + L/2 < L * L``. The numerator drops by ``a_k`` per step, so a
+running subtraction produces it without a multiplier.
 
 Choice of the target slot
 -------------------------
@@ -323,7 +324,10 @@ the last running ramp reaches ``j = L``. With ``L`` = 1 it stays low.
 Worked examples
 ---------------
 
-These are used verbatim by the model's tests (``tests/cases/xfade_examples.json``).
+Their weights, targets and the values of example 1 are used as printed here
+by the model's and crossfade control's tests
+(``tests/cases/xfade_examples.json``, which also chooses source values for
+examples 2 to 4).
 
 *Example 1: a plain ramp, L = 4.* The output is steady on source A in slot 0
 (weights 4, 0, 0); a take selects B. Slot 1 is the lowest zero-weight slot and
@@ -525,8 +529,9 @@ fetch ends, rejected          ``fetch_done`` and ``salvo_err``;
 take applied at tick edge T   ``take_done`` (and ``take_late``) in the cycle
                               after T; sample n of that tick is still mixed
                               with the old weights; the first changed
-                              sample, n+1, is on ``out_pcm`` two clocks
-                              after the next tick edge
+                              sample, n+1, is on ``out_pcm`` with the next
+                              tick's ``out_tick``, two clocks after that
+                              tick's cycle
 ============================  ===============================================
 
 Reset
@@ -581,9 +586,11 @@ validate    strobe: the salvo is accepted; set ``shadow_valid``
 signal        driver     meaning
 ============  =========  =================================================
 commit        take ctrl  this tick edge applies the pending take
-                         (``sample_tick`` and a pending take)
+                         (``sample_tick`` and a pending take); read by
+                         the tables
 pending       take ctrl  a take is pending (a register): ``commit`` =
-                         ``sample_tick`` and ``pending``
+                         ``sample_tick`` and ``pending``; read by
+                         crossfade control
 shadow_valid  tables     level
 shadow_entry  tables     the shadow table, ``N_OUTPUTS`` entries
 active_entry  tables     the active table, ``N_OUTPUTS`` entries
@@ -598,13 +605,13 @@ checkers assert that the two agree.
 
 ``ss_mix_if`` (crossfade control to mix bank), per output o:
 
-=================  =======================================================
-signal             meaning
-=================  =======================================================
-code_target[o]     code of the target slot
-code_other[o][m]   codes of the two other slots, lower slot number first
-weight_other[o][m] their weights, ``WEIGHT_W`` bits (0 when ``L`` = 1)
-=================  =======================================================
+==================  =======================================================
+signal              meaning
+==================  =======================================================
+code_target[o]      code of the target slot
+code_other[o][m]    codes of the two other slots, lower slot number first
+weight_other[o][m]  their weights, ``WEIGHT_W`` bits (0 when ``L`` = 1)
+==================  =======================================================
 
 All of them are registers, or combinations of registers, that change only at
 tick edges.
@@ -640,7 +647,7 @@ concurrent assertions; Verilator runs them in every test (``--assert``).
 * ``ss_xfade_ctrl_checker``: the weights of every output sum to ``L``; no
   non-target weight reaches ``L``; the ramp position stays in ``1 .. L``;
   codes and weights change only at tick edges; the target code equals the
-  code of the active entry from the edge after each tick; the target choice,
+  code of the active entry on every clock; the target choice,
   eviction included; the weights of every ramp step against the ramp
   formula from the start weights.
 * ``ss_mix_channel_checker``: the pre-shift sum lies in the range whose
@@ -661,7 +668,11 @@ predicts the outputs, bit-exact for crossfade, rounding and saturation, and the
 ordering of takes and fetches. Every test builds with ``--assert`` and with
 random initial state (``--x-initial unique``, a fixed ``+verilator+seed``).
 
-Parameter sets run by ``make test``: the defaults; ``XFADE_LEN`` = 1, 2 and
-256; ``N_OUTPUTS`` = 32 with ``AXI_DATA_W`` = 64; ``N_OUTPUTS`` = 1;
-``N_INPUTS`` = 2; ``SAMPLE_W`` = 16 and 32. The README lists which tests run at
-which set.
+Parameter sets run by ``make test`` at the top level: the defaults;
+``XFADE_LEN`` = 1, 2, 4 and 256; ``SAMPLE_W`` = 16 and 32 (also 32 with
+``XFADE_LEN`` = 256); ``N_INPUTS`` = 2; ``N_OUTPUTS`` = 1; ``N_OUTPUTS`` = 32
+on a 32-bit and on a 64-bit bus. The unit tests add ``XFADE_LEN`` = 8,
+``N_OUTPUTS`` = 3, 4, 5 and 13, ``N_INPUTS`` = 3 and 5, ``SAMPLE_W`` = 20,
+``AXI_ADDR_W`` = 16 and ``AXI_ID_W`` = 4. Not simulated: ``AXI_ADDR_W`` = 64
+and ``AXI_ID_W`` above 4 (lint and elab read ``AXI_ADDR_W`` = 64 and
+``AXI_ID_W`` = 8). The README lists which tests run at which set.

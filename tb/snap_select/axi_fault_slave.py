@@ -461,30 +461,24 @@ class AxiFaultSlave:
             and not self._in_reset()
         )
 
-    def _watched_active(self) -> bool:
-        """A master output the slave must see in the next cycle is not at its idle value."""
-        if bool(self._arvalid.value):
-            return True
-        if self.check_rready_window and bool(self._rready.value):
-            return True
-        if self.check_write_idle and any(int(handle.value) != 0 for _name, handle in self._write_out):
-            return True
-        return False
+    def _watched_outputs(self) -> list:
+        """The master outputs the slave must see in the cycle they leave their idle value, 0."""
+        outputs = [self._arvalid]
+        if self.check_rready_window:
+            outputs.append(self._rready)
+        if self.check_write_idle:
+            outputs.extend(handle for _name, handle in self._write_out)
+        return outputs
 
     async def _sleep(self) -> None:
         """Just after a rising edge: wait, with no clock callbacks, until ARVALID, reset or
         a checked master output changes; the falling edge after that is handled as usual."""
-        watched = [self._arvalid]
-        if self.reset is not None:
-            watched.append(self.reset)
-        if self.check_rready_window:
-            watched.append(self._rready)
-        if self.check_write_idle:
-            watched.extend(handle for _name, handle in self._write_out)
+        outputs = self._watched_outputs()
         # A change made at this edge either shows in the values read here or, if it comes in
         # a later delta, fires one of the triggers, which are armed before this task yields.
-        if self._watched_active() or self._in_reset():
+        if any(int(handle.value) != 0 for handle in outputs) or self._in_reset():
             return
+        watched = outputs + ([self.reset] if self.reset is not None else [])
         await First(*(handle.value_change for handle in watched))
         self._slept = True
 

@@ -35,6 +35,36 @@ wclk_lock_PARAM_SETS := \
   CLK_FREQ_HZ=600000000,NOMINAL_RATE_HZ=44100,LOCK_COUNT=2,LOSS_COUNT=3,TOLERANCE=127,GLITCH_LEN=2,PERIOD_W=17 \
   CLK_FREQ_HZ=524000000,NOMINAL_RATE_HZ=176400,LOCK_COUNT=255,LOSS_COUNT=1,TOLERANCE=64,GLITCH_LEN=8,PERIOD_W=16
 
+# Test wrappers: <wrapper>_PARAM_SETS, the sets that lint checks a wrapper at:
+# its defaults, the lower and upper ends of its parameters' ranges and the
+# sets its tests build. A wrapper without a list is checked at its defaults.
+tb_snap_select_cascade_PARAM_SETS := \
+  N_INPUTS=8,N_OUTPUTS=16,SAMPLE_W=24,XFADE_LEN=64,AXI_DATA_W=32,AXI_ADDR_W=32,AXI_ID_W=1 \
+  N_INPUTS=2,N_OUTPUTS=1,SAMPLE_W=16,XFADE_LEN=1,AXI_DATA_W=32,AXI_ADDR_W=16,AXI_ID_W=1 \
+  N_INPUTS=8,N_OUTPUTS=32,SAMPLE_W=32,XFADE_LEN=256,AXI_DATA_W=64,AXI_ADDR_W=64,AXI_ID_W=8
+tb_ss_mix_bank_PARAM_SETS := \
+  N_INPUTS=8,N_OUTPUTS=16,SAMPLE_W=24,XFADE_LEN=64 \
+  N_INPUTS=2,N_OUTPUTS=1,SAMPLE_W=16,XFADE_LEN=1 \
+  N_INPUTS=8,N_OUTPUTS=32,SAMPLE_W=32,XFADE_LEN=256 \
+  N_INPUTS=2,N_OUTPUTS=1,SAMPLE_W=16,XFADE_LEN=4 \
+  N_INPUTS=8,N_OUTPUTS=32,SAMPLE_W=32,XFADE_LEN=1 \
+  N_INPUTS=3,N_OUTPUTS=5,SAMPLE_W=20,XFADE_LEN=256
+tb_ss_salvo_fetch_PARAM_SETS := \
+  N_INPUTS=8,N_OUTPUTS=16,AXI_DATA_W=32,AXI_ADDR_W=32,AXI_ID_W=1 \
+  N_INPUTS=2,N_OUTPUTS=1,AXI_DATA_W=32,AXI_ADDR_W=16,AXI_ID_W=1 \
+  N_INPUTS=8,N_OUTPUTS=32,AXI_DATA_W=64,AXI_ADDR_W=64,AXI_ID_W=8 \
+  N_INPUTS=8,N_OUTPUTS=1,AXI_DATA_W=32,AXI_ADDR_W=32,AXI_ID_W=1 \
+  N_INPUTS=8,N_OUTPUTS=1,AXI_DATA_W=64,AXI_ADDR_W=32,AXI_ID_W=1 \
+  N_INPUTS=8,N_OUTPUTS=32,AXI_DATA_W=64,AXI_ADDR_W=32,AXI_ID_W=1 \
+  N_INPUTS=2,N_OUTPUTS=16,AXI_DATA_W=32,AXI_ADDR_W=32,AXI_ID_W=1 \
+  N_INPUTS=5,N_OUTPUTS=13,AXI_DATA_W=64,AXI_ADDR_W=16,AXI_ID_W=4
+tb_ss_salvo_tables_PARAM_SETS := N_OUTPUTS=16,AXI_DATA_W=32 N_OUTPUTS=1,AXI_DATA_W=32 \
+  N_OUTPUTS=32,AXI_DATA_W=64 N_OUTPUTS=13,AXI_DATA_W=64 N_OUTPUTS=5,AXI_DATA_W=32
+tb_ss_xfade_ctrl_PARAM_SETS := N_OUTPUTS=16,XFADE_LEN=64 N_OUTPUTS=1,XFADE_LEN=1 \
+  N_OUTPUTS=32,XFADE_LEN=256 N_OUTPUTS=4,XFADE_LEN=1 N_OUTPUTS=32,XFADE_LEN=2 \
+  N_OUTPUTS=4,XFADE_LEN=4 N_OUTPUTS=1,XFADE_LEN=8 N_OUTPUTS=3,XFADE_LEN=256
+tb_tdm_loopback_PARAM_SETS := $(tdm_port_PARAM_SETS)
+
 filelist = $(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' $(1))
 rtl_of = $(call filelist,rtl/$(1)/$(1).f)
 checkers_of = $(call filelist,rtl/$(1)/$(1)_checkers.f)
@@ -50,6 +80,8 @@ setup:
 	$(PYTHON) -m pip install --quiet -r requirements.txt
 
 # Every check runs even after one has failed, so that one pass lists all findings.
+# Each top is checked at its block's sets, each test wrapper at its own (a -G
+# for a parameter a wrapper does not have is an error in Verilator).
 # slang at a top also reports unused package constants, which the Verilator
 # waivers let pass for the unit wrappers. Verible's --verify exits 0 on a file
 # it cannot parse, so any message from it fails the check.
@@ -67,13 +99,20 @@ lint:
 	      $$(tr ',' '\n' <<< "$$set" | sed 's/^/-G /') || failed=$$((failed + 1)); \
 	  done; \
 	done; \
-	for wrapper in $(call wrappers_of,$(block)); do \
-	  top=$$(basename $$wrapper .sv); \
-	  echo "verilator -Wall, slang: $$top"; \
-	  verilator --lint-only --quiet -Wall --top-module $$top $$waivers $$rtl $$wrapper \
-	    || failed=$$((failed + 1)); \
-	  slang --quiet -Werror --top $$top $$rtl $$wrapper || failed=$$((failed + 1)); \
-	done;) \
+	$(foreach wrapper,$(call wrappers_of,$(block)), \
+	top=$(basename $(notdir $(wrapper))); \
+	for set in $(or $($(basename $(notdir $(wrapper)))_PARAM_SETS),defaults); do \
+	  label=$$top; verilator_set=""; slang_set=""; \
+	  if [ $$set != defaults ]; then \
+	    label="$$top $$set"; \
+	    verilator_set=$$(tr ',' '\n' <<< "$$set" | sed 's/^/-G/'); \
+	    slang_set=$$(tr ',' '\n' <<< "$$set" | sed 's/^/-G /'); \
+	  fi; \
+	  echo "verilator -Wall, slang: $$label"; \
+	  verilator --lint-only --quiet -Wall --top-module $$top $$waivers $$rtl $(wrapper) \
+	    $$verilator_set || failed=$$((failed + 1)); \
+	  slang --quiet -Werror --top $$top $$rtl $(wrapper) $$slang_set || failed=$$((failed + 1)); \
+	done;)) \
 	echo "verible-verilog-format --verify: $(words $(SV_FILES)) files"; \
 	for file in $(SV_FILES); do \
 	  status=0; \
@@ -91,32 +130,14 @@ test: export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 test:
 	$(PYTHON) -m pytest -n $(JOBS) --dist load --junitxml=$(BUILD)/test-results.xml tb
 
-# Latches show up as latch cells or, for an incomplete always_comb, as a mux
-# that feeds itself, which check reports as a logic loop. check runs on the
-# whole flattened netlist, dead logic included. read_slang ties a variable that
-# nothing drives to x instead of leaving it undriven, so a net tied to an x (or
-# z) constant in the cleaned netlist is an undriven (or tristate) net; no
-# design net is. Flip-flops with an asynchronous set, reset or load fail too:
-# every reset of the block is synchronous.
+# flow/elab_check.sh checks each top at each parameter set: any latch,
+# combinational loop, undriven (read or not), multiply driven or tristate net,
+# or asynchronous set, reset or load fails; the first failure stops the target.
 elab:
-	@mkdir -p $(BUILD)/elab
 	@$(foreach block,$(BLOCKS), \
 	for top in $($(block)_TOPS); do \
 	  for set in $($(block)_PARAM_SETS); do \
-	    gen=$$(tr ',' '\n' <<< "$$set" | sed 's/^/-G /' | tr '\n' ' '); \
-	    stem=$(BUILD)/elab/$$top.$$(tr ',=' '__' <<< "$$set"); \
-	    echo "yosys read_slang: $$top $$set"; \
-	    if ! yosys -q -l $$stem.log -p "read_slang --top $$top $$gen $(call rtl_of,$(block)); \
-	        hierarchy -check -top $$top; proc; \
-	        select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	        select -assert-none t:\$$adff t:\$$adffe t:\$$aldff t:\$$aldffe t:\$$dffsr t:\$$dffsre; \
-	        flatten; check -assert; opt_clean; write_rtlil $$stem.il" > /dev/null; then \
-	      tail -n 30 $$stem.log; echo "elab: FAILED at $$top $$set"; exit 1; \
-	    fi; \
-	    if grep -E "^  connect .*'[01xz]*[xz]" $$stem.il | cut -c 1-200; then \
-	      echo "elab: FAILED at $$top $$set: the nets above are undriven (tied to x) or tristate"; \
-	      exit 1; \
-	    fi; \
+	    ELAB_DIR=$(BUILD)/elab bash flow/elab_check.sh $$top $$set $(call rtl_of,$(block)); \
 	  done; \
 	done;)
 	@echo "elab: passed"

@@ -168,11 +168,12 @@ formal:
 gls:
 	BUILD=$(BUILD) PYTHON=$(PYTHON) bash tb/snap_select/gls/run_gls.sh
 
-# Code and functional coverage of snap_select: the block's whole suite in
-# coverage mode, merged; the report per unit, the points not hit and the cover
-# bins in $(BUILD)/coverage_report. Outside CI.
+# Code and functional coverage of every block: each block's whole suite in
+# coverage mode, merged per block; the report per unit, the points not hit and
+# the bins of the block's cover modules in $(BUILD)/coverage_report/<block>.
+# Outside CI.
 coverage:
-	BUILD=$(BUILD) JOBS=$(JOBS) PYTHON=$(PYTHON) bash tb/snap_select/coverage/run_coverage.sh
+	BUILD=$(BUILD) JOBS=$(JOBS) PYTHON=$(PYTHON) bash tb/common/run_coverage.sh $(BLOCKS)
 
 # Mutation testing of snap_select: each one-line fault of
 # tests/cases/snap_select_mutants.tsv on a copy of the RTL against its test,

@@ -64,13 +64,17 @@ tb_ss_xfade_ctrl_PARAM_SETS := N_OUTPUTS=16,XFADE_LEN=64 N_OUTPUTS=1,XFADE_LEN=1
   N_OUTPUTS=32,XFADE_LEN=256 N_OUTPUTS=4,XFADE_LEN=1 N_OUTPUTS=32,XFADE_LEN=2 \
   N_OUTPUTS=4,XFADE_LEN=4 N_OUTPUTS=1,XFADE_LEN=8 N_OUTPUTS=3,XFADE_LEN=256
 tb_tdm_loopback_PARAM_SETS := $(tdm_port_PARAM_SETS)
+tb_tdm_framer_PARAM_SETS := N_CH=8 N_CH=32 N_CH=5 N_CH=1
+tb_tdm_frontend_PARAM_SETS := LINES=2 LINES=1
 
 filelist = $(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' $(1))
 rtl_of = $(call filelist,rtl/$(1)/$(1).f)
 checkers_of = $(call filelist,rtl/$(1)/$(1)_checkers.f)
 wrappers_of = $(wildcard tb/$(1)/*.sv)
+# Testbench models of RTL modules, which a test builds in place of the RTL one.
+models_of = $(wildcard tb/$(1)/models/*.sv)
 SV_FILES := $(sort $(foreach block,$(BLOCKS),$(call rtl_of,$(block)) $(call checkers_of,$(block)) \
-  $(call wrappers_of,$(block)) $(wildcard tb/$(block)/formal/*.sv)))
+  $(call wrappers_of,$(block)) $(call models_of,$(block)) $(wildcard tb/$(block)/formal/*.sv)))
 
 .PHONY: all setup lint test elab synth pnr formal gls mutants coverage clean
 
@@ -113,6 +117,11 @@ lint:
 	    $$verilator_set || failed=$$((failed + 1)); \
 	  slang --quiet -Werror --top $$top $$rtl $(wrapper) $$slang_set || failed=$$((failed + 1)); \
 	done;)) \
+	$(foreach model,$(foreach block,$(BLOCKS),$(call models_of,$(block))), \
+	top=$$(sed -nE 's/^module ([A-Za-z0-9_]+).*/\1/p' $(model) | head -n 1); \
+	echo "verilator -Wall, slang: $(model) ($$top)"; \
+	verilator --lint-only --quiet -Wall --top-module $$top $(model) || failed=$$((failed + 1)); \
+	slang --quiet -Werror --top $$top $(model) || failed=$$((failed + 1));) \
 	echo "verible-verilog-format --verify: $(words $(SV_FILES)) files"; \
 	for file in $(SV_FILES); do \
 	  status=0; \

@@ -460,8 +460,10 @@ BCLK and FSYNC limits
   at least 5 clocks. A phase of 5 clocks is what keeps SDOUT, which changes up
   to 4 clocks after the launching edge, settled a clock before the next
   sampling edge; the edge strobes need only 2.
-* Each phase shorter than ``BCLK_LOSS_CLKS`` = 4096 clocks (13.65 us at
-  300 MHz), or the port reports a BCLK loss: BCLK at least about 37 kHz at an
+* Each phase at most ``BCLK_LOSS_CLKS`` = 4096 clocks (13.65 us at
+  300 MHz), or the port reports a BCLK loss (*BCLK loss*: edge cycles 4096
+  clocks apart give none, 4097 apart give one; with the synchronizer's
+  one-clock uncertainty, phases up to 4095 clocks are always safe): BCLK at least about 37 kHz at an
   even duty cycle. The slowest common format, one 16-bit slot at 8 kHz
   (128 kHz), has phases of 1172 clocks.
 * FSYNC: each level at least one BCLK period; the active edges exactly ``F``
@@ -752,8 +754,9 @@ hold the concurrent assertions; Verilator runs them in every test
 (``--assert``). They assert at least:
 
 * ``tdm_bclk_frontend_checker``: ``bclk_rise`` and ``bclk_fall`` never
-  together and each one clock long; ``bclk_sync`` and ``lines_sync`` equal
-  the pins two clocks earlier; ``timeout`` only while ``monitor``, only when
+  together and each one clock long; each bit of ``bclk_sync`` and
+  ``lines_sync`` equals its pin two or three clocks earlier (three where the
+  first rank went metastable, see *The capture edge*); ``timeout`` only while ``monitor``, only when
   ``idle_cnt_q`` = 4095 and no edge strobe, at most once between two edge
   strobes; ``idle_cnt_q`` never above 4096, and 0 in every cycle that
   follows one with ``monitor`` low. Integrator's protocol: edge strobes at
@@ -874,11 +877,25 @@ against ``clk`` and up to 2.5 ns of edge jitter, and monitors SDOUT and
   traffic.
 * ``test_tdm_params.py``: illegal ``N_CH`` (0, 33) and ``SAMPLE_W`` (15, 33)
   stop Verilator, slang and Yosys with an error naming the parameter.
+* ``test_tdm_frontend.py`` (``tdm_bclk_frontend`` in a wrapper, two lines):
+  strobe latency and the lines shown in the edge cycle at BCLK ratios 12 to
+  100 with jitter, minimum phases, the BCLK loss boundary (edge cycles 4096
+  and 4097 clocks apart), one timeout per absence, ``monitor``, reset, random
+  traffic.
+* ``test_tdm_framer.py`` (``tdm_framer`` in a wrapper at ``N_CH`` 32 and 5):
+  every slot width with 1, 2 and ``N_CH`` slots, delay 0 and 1, both FSYNC
+  and BCLK edges, FSYNC widths, short, long and stray frames, timeouts in
+  every running state, enable and reset mid-frame, illegal cfg values, random
+  traffic.
+* ``test_tdm_sync_window.py`` (the loop wrapper at the defaults, two seeds):
+  the capture window of *The capture edge* swept: a testbench model of the
+  synchronizer (``tb/tdm_port/models/sync_2ff_window.sv``, in place of the
+  RTL one) takes each input change one clock late at random, per bit; every
+  common format on both BCLK edges at ``clk``/12 and ``clk``/100, against
+  the model fed the same late captures, every checker bound.
 
-Not run: unit-level tests of the front end and the framer (they are exercised
-through the tops, with their checkers bound); metastability (the simulated
-synchronizer always captures on the first edge, so the window of *Pin timing*
-is not swept).
+Not run: the front end at one line (the transmitter's) alone; it runs only
+inside ``tdm_tx``.
 
 Integration
 ===========
@@ -900,10 +917,10 @@ Driving snap-select from tdm_rx
   channels gives ``rx_pcm[0 +: N_INPUTS*SAMPLE_W]`` (or any ``N_INPUTS``
   consecutive channels).
 * snap-select needs ticks at least 64 clocks apart. Complete frames are ``F``
-  BCLK periods apart, and within the BCLK limits (period at least 10 clocks,
-  ``F`` at least 16) that is at least 160 clocks; at 300 MHz every frame rate
-  up to ``clk``/64 = 4.69 MHz would do, and the fastest legal one, 25 MHz /
-  16 = 1.56 MHz, gives 192 clocks. At 48 kHz frames are 6250 clocks apart, at
+  BCLK periods apart, and within the BCLK limits (period at least 12 clocks,
+  ``F`` at least 16) that is at least 192 clocks: the fastest legal frame
+  rate, 25 MHz / 16 = 1.56 MHz at 300 MHz, is well below the ``clk``/64 =
+  4.69 MHz that snap-select allows. At 48 kHz frames are 6250 clocks apart, at
   192 kHz 1562. The silence frame of a BCLK loss comes at least 4095 clocks
   after the last complete frame. An enable edge or a reset restarts framing,
   which takes more than a frame before the next ``rx_frame``. Only a BCLK

@@ -24,9 +24,10 @@ module tdm_bclk_frontend_checker
   // A 5-clock BCLK phase seen through the synchronizer's one-clock uncertainty.
   localparam int unsigned MIN_STROBE_SPACING = 4;
   localparam int unsigned SPACING_CNT_W = 3;
-  // The synchronizer's reset level may show one edge two clocks after reset; the
-  // strobes of the first clocks after reset are exempt from the spacing.
-  localparam int unsigned RESET_EXEMPT_CLKS = 6;
+  // The synchronizer's reset level may show one edge two clocks after reset, or
+  // three where the first rank's capture went metastable; the strobes of the
+  // first clocks after reset, up to the spacing after that edge, are exempt.
+  localparam int unsigned RESET_EXEMPT_CLKS = 7;
   localparam logic [IDLE_CNT_W-1:0] IDLE_LAST = IDLE_CNT_W'(BCLK_LOSS_CLKS - 1);
   localparam logic [IDLE_CNT_W-1:0] IDLE_SATURATED = IDLE_CNT_W'(BCLK_LOSS_CLKS);
 
@@ -74,14 +75,19 @@ module tdm_bclk_frontend_checker
       bclk_fall |=> !bclk_fall)
     else $error("bclk_fall longer than one clock");
 
-  // BCLK and the lines through the same two flip-flop ranks.
+  // BCLK and the lines through the same two flip-flop ranks. The first rank
+  // takes a pin change at the first clock edge, or at the second where it went
+  // metastable and resolved to the old level: each synchronized bit is its pin
+  // of two or of three clocks earlier.
   a_bclk_sync_delay: assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $past(rst_n, 2) |-> bclk_sync == $past(bclk, 2))
-    else $error("bclk_sync %0b is not the BCLK pin of two clocks earlier", bclk_sync);
+      $past(rst_n) && $past(rst_n, 2) && $past(rst_n, 3)
+      |-> bclk_sync == $past(bclk, 2) || bclk_sync == $past(bclk, 3))
+    else $error("bclk_sync %0b is not the BCLK pin of two or three clocks earlier", bclk_sync);
 
   a_lines_sync_delay: assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && $past(rst_n, 2) |-> lines_sync == $past(lines_in, 2))
-    else $error("lines_sync %b is not the line pins of two clocks earlier", lines_sync);
+      $past(rst_n) && $past(rst_n, 2) && $past(rst_n, 3)
+      |-> ((lines_sync ^ $past(lines_in, 2)) & (lines_sync ^ $past(lines_in, 3))) == '0)
+    else $error("lines_sync %b is not the line pins of two or three clocks earlier", lines_sync);
 
   a_lines_from_sync: assert property (@(posedge clk) disable iff (!rst_n)
       lines == lines_sync)

@@ -1,8 +1,8 @@
 // Assertions on ss_xfade_ctrl: weights that sum to L and the ramp position on
 // every clock; the engine's writes, one output per clock after each tick edge;
 // a settled mix bus that repeats the active table; a reference of every
-// output's next state (target choice, eviction, cut, ramp weights); and
-// xfade_active. Bound to ss_xfade_ctrl.
+// output's next state (target choice, eviction, cut, ramp weights) and of the
+// slot roles of each change at its write; xfade_active. Bound to ss_xfade_ctrl.
 module ss_xfade_ctrl_checker
   import snap_select_pkg::*;
 #(
@@ -449,6 +449,178 @@ module ss_xfade_ctrl_checker
           tick_seen_q |-> bypass_q[output_idx] == seen_bypass_q)
         else $error("output %0d: bypass_q %0b, the pin was %0b at the last tick edge",
                     output_idx, bypass_q[output_idx], seen_bypass_q);
+      // verilog_format: on
+
+      // Slot roles of every change the engine writes, checked on the clock after
+      // this output's write against the state just before it (slot codes,
+      // weights, target) and the active entry's code: the slot that receives
+      // the new source, the slot evicted and the slot that takes the evicted
+      // weight, each exactly one slot, the lowest number on a tie. A cut
+      // chooses as a ramp does. The written result is visible only on the
+      // clock after the write, so the check of the last output of a pass falls
+      // one clock after the settle point.
+      entry_t                                        active_code_q;
+      logic                                          choice_due;
+      logic                                          choice_evicts;
+      logic   [      N_SLOTS-1:0]                    before_holds;
+      logic   [      N_SLOTS-1:0]                    before_silent;
+      logic   [      N_SLOTS-1:0]                    first_holding;
+      logic   [      N_SLOTS-1:0]                    first_silent;
+      logic   [      N_SLOTS-1:0]                    before_lightest;
+      logic   [      N_SLOTS-1:0]                    before_heaviest_other;
+      logic   [SLOT_WEIGHT_W-1:0]                    evicted_weight;
+      logic   [      N_SLOTS-1:0]                    expected_receiver;
+      logic   [      N_SLOTS-1:0]                    expected_evicted;
+      logic   [      N_SLOTS-1:0]                    expected_heir;
+      logic   [      N_SLOTS-1:0][SLOT_WEIGHT_W-1:0] expected_choice_start;
+      // What the write did, slot by slot.
+      logic   [      N_SLOTS-1:0]                    written_receiver;
+      logic   [      N_SLOTS-1:0]                    written_code_changed;
+      logic   [      N_SLOTS-1:0]                    written_evicted;
+      logic   [      N_SLOTS-1:0]                    written_heir;
+      logic   [      N_SLOTS-1:0]                    written_loss;
+
+      always_ff @(posedge clk) begin
+        active_code_q <= active_code;
+      end
+
+      always_comb begin
+        // A change: the active entry's code differs from the target's code.
+        choice_due = write_slot_q && (active_code_q != slot_code_q[target_slot_q]);
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          before_holds[slot]  = (slot_code_q[slot] == active_code_q);
+          before_silent[slot] = (slot_weight_q[slot] == '0);
+        end
+        // Lowest number first: a slot is first if no lower slot qualifies.
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          first_holding[slot] = before_holds[slot];
+          first_silent[slot]  = before_silent[slot];
+          for (int unsigned rival = 0; rival < slot; rival++) begin
+            if (before_holds[rival]) begin
+              first_holding[slot] = 1'b0;
+            end
+            if (before_silent[rival]) begin
+              first_silent[slot] = 1'b0;
+            end
+          end
+        end
+        // The lightest slot: strictly lighter than every lower slot and no
+        // heavier than every higher one, so a tie goes to the lowest number.
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          before_lightest[slot] = 1'b1;
+          for (int unsigned rival = 0; rival < N_SLOTS; rival++) begin
+            if ((rival < slot && slot_weight_q[slot] >= slot_weight_q[rival])
+                || (rival > slot && slot_weight_q[slot] > slot_weight_q[rival])) begin
+              before_lightest[slot] = 1'b0;
+            end
+          end
+        end
+        // The heaviest of the two others: strictly heavier than a lower rival
+        // and no lighter than a higher one, the lightest slot left out.
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          before_heaviest_other[slot] = !before_lightest[slot];
+          for (int unsigned rival = 0; rival < N_SLOTS; rival++) begin
+            if (rival != slot && !before_lightest[rival]
+                && ((rival < slot && slot_weight_q[slot] <= slot_weight_q[rival])
+                    || (rival > slot && slot_weight_q[slot] < slot_weight_q[rival]))) begin
+              before_heaviest_other[slot] = 1'b0;
+            end
+          end
+        end
+        evicted_weight = '0;
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          if (before_lightest[slot]) begin
+            evicted_weight = slot_weight_q[slot];
+          end
+        end
+        // Rule 1: the lowest slot already holding the new code; rule 2: the
+        // lowest slot of weight 0; rule 3: eviction of the lightest slot.
+        choice_evicts = (before_holds == '0) && (before_silent == '0);
+        expected_receiver = (before_holds != '0) ? first_holding
+            : (before_silent != '0) ? first_silent : before_lightest;
+        expected_evicted = choice_evicts ? before_lightest : '0;
+        expected_heir = choice_evicts ? before_heaviest_other : '0;
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          if (expected_receiver[slot]) begin
+            expected_choice_start[slot] = '0;
+          end else if (expected_heir[slot]) begin
+            expected_choice_start[slot] = slot_weight_q[slot] + evicted_weight;
+          end else begin
+            expected_choice_start[slot] = slot_weight_q[slot];
+          end
+        end
+        for (int unsigned slot = 0; slot < N_SLOTS; slot++) begin
+          written_receiver[slot] = (target_slot[output_idx] == SLOT_IDX_W'(slot));
+          written_code_changed[slot] = (slot_code[output_idx][slot] != slot_code_q[slot]);
+          // A slot that carried weight and was given another source is evicted.
+          written_evicted[slot] = written_code_changed[slot] && !before_silent[slot];
+          // Among the other slots: one that starts above its weight took evicted
+          // weight, one that starts below lost weight.
+          written_heir[slot] = !written_receiver[slot]
+              && (start_weight[output_idx][slot] > slot_weight_q[slot]);
+          written_loss[slot] = !written_receiver[slot]
+              && (start_weight[output_idx][slot] < slot_weight_q[slot]);
+        end
+      end
+
+      // verilog_format: off
+      a_choice_one_receiver: assert property (@(posedge clk) disable iff (!rst_n)
+          choice_due |->
+              $onehot(written_receiver)
+              && (written_code_changed & ~written_receiver) == '0
+              && slot_code[output_idx][target_slot[output_idx]] == active_code_q)
+        else $error("output %0d: a change to code %0h wrote target slot %0d with code %0h and",
+                    output_idx, active_code_q, target_slot[output_idx],
+                    slot_code[output_idx][target_slot[output_idx]],
+                    " changed the codes of slots %b (bits of slots 2..0): exactly one slot, the",
+                    written_code_changed, " target, takes the new source");
+
+      a_choice_receiver: assert property (@(posedge clk) disable iff (!rst_n)
+          choice_due |-> written_receiver == expected_receiver)
+        else $error("output %0d: a change to code %0h from codes %0h %0h %0h, weights",
+                    output_idx, active_code_q, slot_code_q[0], slot_code_q[1], slot_code_q[2],
+                    " %0d %0d %0d chose slots %b (bits of slots 2..0), the specification's %0s",
+                    slot_weight_q[0], slot_weight_q[1], slot_weight_q[2], written_receiver,
+                    (before_holds != '0) ? "lowest slot holding the new code"
+                        : (before_silent != '0) ? "lowest slot of weight 0"
+                        : "lightest slot (lowest number on a tie)", " gives %b",
+                    expected_receiver);
+
+      a_choice_one_evicted: assert property (@(posedge clk) disable iff (!rst_n)
+          choice_due && choice_evicts |-> $onehot(written_evicted))
+        else $error("output %0d: eviction from weights %0d %0d %0d evicted slots %b (bits of",
+                    output_idx, slot_weight_q[0], slot_weight_q[1], slot_weight_q[2],
+                    written_evicted, " slots 2..0), not exactly one slot");
+
+      a_choice_evicted: assert property (@(posedge clk) disable iff (!rst_n)
+          choice_due |-> written_evicted == expected_evicted)
+        else $error("output %0d: a change from weights %0d %0d %0d evicted slots %b (bits of",
+                    output_idx, slot_weight_q[0], slot_weight_q[1], slot_weight_q[2],
+                    written_evicted, " slots 2..0), expected %b", expected_evicted,
+                    " (the lightest slot, lowest number on a tie, and only when no slot holds",
+                    " the new code or has weight 0)");
+
+      a_choice_one_heir: assert property (@(posedge clk) disable iff (!rst_n)
+          choice_due && choice_evicts |-> $onehot(written_heir) && written_loss == '0)
+        else $error("output %0d: eviction from weights %0d %0d %0d gave the evicted weight to",
+                    output_idx, slot_weight_q[0], slot_weight_q[1], slot_weight_q[2],
+                    " slots %b and took weight from slots %b (bits of slots 2..0): exactly one",
+                    written_heir, written_loss, " slot takes it and no other slot loses weight");
+
+      a_choice_heir: assert property (@(posedge clk) disable iff (!rst_n)
+          choice_due |-> written_heir == expected_heir)
+        else $error("output %0d: a change from weights %0d %0d %0d gave evicted weight to slots",
+                    output_idx, slot_weight_q[0], slot_weight_q[1], slot_weight_q[2],
+                    " %b (bits of slots 2..0), expected %b (the heaviest of the two others,",
+                    written_heir, expected_heir, " lowest number on a tie, only at an eviction)");
+
+      a_choice_start_weights: assert property (@(posedge clk) disable iff (!rst_n)
+          choice_due |-> start_weight[output_idx] == expected_choice_start)
+        else $error("output %0d: a change from weights %0d %0d %0d wrote start weights",
+                    output_idx, slot_weight_q[0], slot_weight_q[1], slot_weight_q[2],
+                    " %0d %0d %0d, expected %0d %0d %0d", start_weight[output_idx][0],
+                    start_weight[output_idx][1], start_weight[output_idx][2],
+                    expected_choice_start[0], expected_choice_start[1], expected_choice_start[2]);
       // verilog_format: on
     end else begin : gen_hard_cut
       entry_t in_force_q;

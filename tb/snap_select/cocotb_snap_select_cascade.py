@@ -95,6 +95,7 @@ class Instance:
         self.out_pcm = getattr(dut, f"out_pcm_{index}")
         self.fetch_port = getattr(dut, f"fetch_{index}")
         self.salvo_addr = getattr(dut, f"salvo_addr_{index}")
+        self.bypass_port = getattr(dut, f"xfade_bypass_{index}")
         self.memory_kind = memory
         self.ram = None
         self.slave = None
@@ -248,15 +249,16 @@ class Instance:
             self.fail("the model commits a take with no shadow")
         if drive["tick"]:
             samples = drive["samples"]
+            bypass = drive["bypass"][self.index]
             new_entries = list(self.shadow) if result.commit else None
             no_take = self._no_take
             self._no_take = copy.deepcopy(self.xfade) if result.commit else None
-            outputs = self.bench.tick_model(self.xfade, samples, new_entries, drive["bypass"])
+            outputs = self.bench.tick_model(self.xfade, samples, new_entries, bypass)
             if self._no_take is not None:
-                self.bench.tick_model(self._no_take, samples, None, drive["bypass"])
+                self.bench.tick_model(self._no_take, samples, None, bypass)
             if no_take is not None:
                 # The sample after a take, predicted as if the take had not been applied.
-                without = self.bench.tick_model(no_take, samples, None, drive["bypass"])
+                without = self.bench.tick_model(no_take, samples, None, bypass)
                 self.commits[-1]["without_next"] = [int(v) for v in without]
             self.out_events.append((cycle + OUTPUT_LATENCY, pack(outputs, params.sample_w)))
             if result.commit:
@@ -293,8 +295,8 @@ class Instance:
 class Cascade:
     """Clock, reset and the shared inputs of both instances, one scoreboard per instance.
 
-    The instances share clk, rst_n, in_pcm, sample_tick, take and xfade_bypass and have their
-    own fetch, salvo_addr, AXI4 memory and outputs; each has its own crossfade model and
+    The instances share clk, rst_n, in_pcm, sample_tick and take and have their own fetch,
+    salvo_addr, xfade_bypass, AXI4 memory and outputs; each has its own crossfade model and
     ordering model."""
 
     def __init__(self, dut, memories=("ram", "ram")):
@@ -316,8 +318,8 @@ class Cascade:
         self.cmd_take = False
         self.prev_take = False
         self.prev_tick = False
-        self.bypass = 0
-        self.cmd_bypass: int | None = None
+        self.bypass = [0] * N_INSTANCES  # xfade_bypass of each instance
+        self.cmd_bypass: list[int] | None = None
         self.sample_source = self.random_samples
         self.sample_log: list[dict] = []
         self.waiters: list[tuple] = []
@@ -330,8 +332,10 @@ class Cascade:
 
     async def start(self) -> None:
         dut = self.dut
-        shared = ("clk", "rst_n", "in_pcm", "sample_tick", "take", "xfade_bypass")
-        own = [f"{name}_{index}" for index in range(N_INSTANCES) for name in ("fetch", "salvo_addr")]
+        shared = ("clk", "rst_n", "in_pcm", "sample_tick", "take")
+        own = [
+            f"{name}_{index}" for index in range(N_INSTANCES) for name in ("fetch", "salvo_addr", "xfade_bypass")
+        ]
         for name in shared + tuple(own):
             getattr(dut, name).value = Immediate(0)
             self.driven[id(getattr(dut, name))] = 0
@@ -375,11 +379,14 @@ class Cascade:
     def take(self) -> None:
         self.cmd_take = True
 
-    def set_bypass(self, bits: int) -> None:
-        """xfade_bypass of both instances from the next clock on."""
-        assert 0 <= bits < (1 << self.params.n_outputs)
-        assert bits == 0 or self._bypass_model, "the crossfade model has no bypass input"
-        self.cmd_bypass = bits
+    def set_bypass(self, *bits: int) -> None:
+        """xfade_bypass of each instance (one value per instance, in instance order) from the
+        next clock on."""
+        assert len(bits) == N_INSTANCES, f"{len(bits)} bypass values for {N_INSTANCES} instances"
+        for value in bits:
+            assert 0 <= value < (1 << self.params.n_outputs)
+            assert value == 0 or self._bypass_model, "the crossfade model has no bypass input"
+        self.cmd_bypass = [int(value) for value in bits]
 
     def tick_model(self, model: XfadeModel, samples, new_entries, bypass: int):
         if self._bypass_model:
@@ -451,18 +458,18 @@ class Cascade:
         if self.cmd_bypass is not None:
             self.bypass, self.cmd_bypass = self.cmd_bypass, None
         # xfade_bypass is sampled at tick edges only: in the cycle after a tick and in random
-        # others it carries garbage.
-        if not tick and (self.prev_tick or self.pyrng.random() < 0.125):
-            self.write_port(dut.xfade_bypass, self.pyrng.getrandbits(params.n_outputs))
-        else:
-            self.write_port(dut.xfade_bypass, self.bypass)
+        # others each instance's bits carry garbage of their own.
+        garbage = not tick and (self.prev_tick or self.pyrng.random() < 0.125)
+        for inst, bits in zip(self.insts, self.bypass):
+            self.write_port(inst.bypass_port, self.pyrng.getrandbits(params.n_outputs) if garbage else bits)
         self.write_port(dut.rst_n, rst_n)
         self.write_port(dut.sample_tick, int(tick))
         self.write_port(dut.take, int(take))
         fetches = [inst.drive(cycle, rst_n) for inst in self.insts]
         self.prev_take = take
         self.prev_tick = tick
-        return {"rst_n": rst_n, "tick": tick, "samples": samples, "take": take, "bypass": self.bypass}, fetches
+        drive = {"rst_n": rst_n, "tick": tick, "samples": samples, "take": take, "bypass": tuple(self.bypass)}
+        return drive, fetches
 
     async def _run(self) -> None:
         clk_edge = RisingEdge(self.dut.clk)
@@ -661,7 +668,8 @@ def steady_values(bench: Cascade, inst: Instance, samples) -> list[int]:
 async def cascade_take_together(dut):
     """Both salvos fetched on one clock, then one after another, then overlapping; each taken
     once both shadows are valid and no fetch is busy: both instances apply it on one tick edge,
-    take_done pulses on one clock and every changed output of both starts on sample n+1."""
+    take_done pulses on one clock and every changed output of both starts on sample n+1. The
+    overlapping fetches are taken with random bypass bits of each instance's own."""
     bench, firm = await start_cascade(dut)
     params = bench.params
     length = params.xfade_len
@@ -685,9 +693,10 @@ async def cascade_take_together(dut):
         assert inst.out(tick) == steady_values(bench, inst, bench.sample_log[tick]["samples"])
 
     # Random salvos on random full-scale inputs, the second fetch a few clocks after the
-    # first, taken 1 to L/4 + 1 ticks apart.
+    # first, taken 1 to L/4 + 1 ticks apart, each instance with random bypass bits of its own.
     bench.sample_source = bench.random_samples
     for _ in range(5):
+        bench.set_bypass(*(int(bench.rng.integers(0, 1 << params.n_outputs)) for _ in bench.insts))
         salvos = [firm.random_salvo(), firm.random_salvo()]
         first = await firm.fetch(0, firm.place(0, salvos[0]))
         await bench.wait_cycles(int(bench.rng.integers(0, 6)))
@@ -696,6 +705,7 @@ async def cascade_take_together(dut):
         await bench.wait_fetch(second)
         await firm.take_when_allowed()
         await bench.wait_ticks(int(bench.rng.integers(1, length // 4 + 2)))
+    bench.set_bypass(0, 0)
 
     # A take that changes nothing on instance 1 and some outputs on instance 0.
     bench.hold_samples(bench.spread_samples())
@@ -710,8 +720,10 @@ async def cascade_take_together(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
 async def cascade_bypass(dut):
-    """The shared xfade_bypass: outputs with their bit set cut on sample n+1 in both
-    instances, the same sample on which the ramped outputs of both take their first step."""
+    """Each instance's own xfade_bypass, a different pattern on each (every third output on
+    instance 0, every fourth from output 1 on instance 1, so that some outputs cut on both,
+    some on one and some on neither): the outputs with their bit set cut on sample n+1 in
+    their instance, the same sample on which the ramped outputs of both take their first step."""
     assert model_takes_bypass(), "the crossfade model has no bypass input yet"
     bench, firm = await start_cascade(dut)
     params = bench.params
@@ -720,18 +732,14 @@ async def cascade_bypass(dut):
     await bench.wait_ticks(2)
     await firm.apply_all([firm.rotation(0), firm.rotation(2)])
     await bench.wait_ticks(length + 1)
-    bypass = sum(1 << o for o in range(params.n_outputs) if o % 3 == 0)
-    bench.set_bypass(bypass)
+    bypass = (
+        sum(1 << o for o in range(params.n_outputs) if o % 3 == 0),
+        sum(1 << o for o in range(params.n_outputs) if o % 4 == 1),
+    )
+    bench.set_bypass(*bypass)
     take_tick = await firm.apply_all([firm.rotation(1), firm.rotation(4)])
     await bench.wait_sample(take_tick + 2)
-    for inst in bench.insts:
-        after = inst.out(take_tick + 1)
-        final = steady_values(bench, inst, bench.sample_log[take_tick + 1]["samples"])
-        for o in range(params.n_outputs):
-            if bypass >> o & 1:
-                assert after[o] == final[o], f"instance {inst.index}, bypassed output {o}: no cut on sample n+1"
-            else:
-                assert after[o] != final[o], f"instance {inst.index}, output {o}: a cut where a ramp was due"
+    check_cuts(bench, take_tick, bypass)
     # Mute and unmute under bypass, on random inputs.
     bench.sample_source = bench.random_samples
     await bench.wait_ticks(length + 1)
@@ -739,7 +747,91 @@ async def cascade_bypass(dut):
     await firm.apply_all([mute, firm.rotation(6)])
     await bench.wait_ticks(length // 4)
     await firm.apply_all([firm.rotation(3), mute])
-    bench.set_bypass(0)
+    bench.set_bypass(0, 0)
+    await finish(bench)
+
+
+def check_cuts(bench: Cascade, tick: int, bypass) -> None:
+    """On sample n+1 of the take applied at tick n (which changed every output), each
+    instance's outputs with their bit set in that instance's xfade_bypass show the new source
+    alone (the specification's value of the entry) and every other output has not reached it
+    yet (its first ramp step). out_pcm is also checked against each instance's model in every
+    cycle."""
+    for inst, bits in zip(bench.insts, bypass):
+        commit = next(c for c in inst.commits if c["tick"] == tick)
+        assert commit["changed"] == set(range(bench.params.n_outputs)), (
+            f"instance {inst.index}: the take at tick {tick} was meant to change every output"
+        )
+        after = inst.out(tick + 1)
+        final = steady_values(bench, inst, bench.sample_log[tick + 1]["samples"])
+        for o in range(bench.params.n_outputs):
+            if bits >> o & 1:
+                assert after[o] == final[o], f"instance {inst.index}, bypassed output {o}: no cut on sample n+1"
+            else:
+                assert after[o] != final[o], f"instance {inst.index}, output {o}: a cut where a ramp was due"
+
+
+async def take_with_bypass(bench: Cascade, firm: Integrator, salvos, bypass) -> list[int]:
+    """Set each instance's bypass bits, fetch and take `salvos` (which change every output)
+    under the guide's rule. On the clock after the tick edge each instance's model must cut
+    exactly the outputs whose bit is set in that instance, so that the bits reached the right
+    model; then sample n+1 is checked. Returns xfade_active of each instance on that clock."""
+    params = bench.params
+    bench.set_bypass(*bypass)
+    await firm.fetch_all(salvos)
+    tick = await firm.take_when_allowed()
+    assert bench.tick_count == tick + 1, "take_when_allowed returned after the next tick"
+    active = [inst.obs["xfade_active"] for inst in bench.insts]
+    for inst, bits in zip(bench.insts, bypass):
+        model_cuts = {o for o in range(params.n_outputs) if inst.xfade.ramp_step(o) == params.xfade_len}
+        expected = {o for o in range(params.n_outputs) if bits >> o & 1}
+        assert model_cuts == expected, f"instance {inst.index}: the model cut {sorted(model_cuts)}, bits {bits:#x}"
+    await firm.check_same_sample(tick)
+    check_cuts(bench, tick, bypass)
+    return active
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_MS, timeout_unit="ms")
+async def cascade_bypass_per_instance(dut):
+    """The two instances bypass different outputs of one take. A take that changes every
+    output of both: instance 0 bypasses the lower half of its outputs and instance 1 the upper
+    half, so every output position cuts on one instance and ramps on the other, all on sample
+    n+1. A take with every output of instance 0 bypassed and none of instance 1: instance 0
+    cuts without raising xfade_active while instance 1 ramps. Instance 1's bits set in the
+    middle of those ramps do not stop them; its next change, taken together with a ramp of
+    every output of instance 0, cuts and lowers its xfade_active while instance 0's rises."""
+    assert model_takes_bypass(), "the crossfade model has no bypass input yet"
+    bench, firm = await start_cascade(dut)
+    params = bench.params
+    length = params.xfade_len
+    assert length > 1 and params.n_outputs >= 2, "needs ramps (XFADE_LEN > 1) and two outputs per instance"
+    every = (1 << params.n_outputs) - 1
+    lower = (1 << (params.n_outputs // 2)) - 1
+    upper = every ^ lower
+    bench.hold_samples(bench.spread_samples())
+    await bench.wait_ticks(2)
+    await firm.apply_all([firm.rotation(0), firm.rotation(2)])
+    await bench.wait_ticks(length + 1)
+
+    # Complementary halves.
+    await take_with_bypass(bench, firm, [firm.rotation(1), firm.rotation(3)], (lower, upper))
+    await bench.wait_ticks(length + 1)
+    assert not any(inst.obs["xfade_active"] for inst in bench.insts), "a ramp still runs before the next take"
+
+    # Every output of instance 0 bypassed, none of instance 1.
+    active = await take_with_bypass(bench, firm, [firm.rotation(2), firm.rotation(4)], (every, 0))
+    assert active == [0, 1], f"xfade_active per instance {active} after instance 0 cut and instance 1 ramped"
+
+    # Instance 1's bits set mid-ramp: its ramps go on.
+    await bench.wait_ticks(length // 4)
+    bench.set_bypass(0, every)
+    await bench.wait_ticks(2)
+    assert bench.insts[1].obs["xfade_active"], "setting the bypass bits stopped instance 1's ramps"
+    assert all(bench.insts[1].xfade.ramp_step(o) < length for o in range(params.n_outputs))
+    # Its next change cuts, taken together with a ramp of every output of instance 0.
+    active = await take_with_bypass(bench, firm, [firm.rotation(5), firm.rotation(7)], (0, every))
+    assert active == [1, 0], f"xfade_active per instance {active} after instance 0 ramped and instance 1 cut"
+    bench.set_bypass(0, 0)
     await finish(bench)
 
 

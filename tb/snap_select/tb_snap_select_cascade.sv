@@ -1,7 +1,7 @@
 // Cascade test wrapper: two snap_select instances switching as one, as the
 // integration guide's "More than 32 outputs" describes. Clock, reset, inputs,
-// tick, take and bypass are shared; each instance has its own salvo address,
-// fetch, AXI4 master (m0_axi_*, m1_axi_*), outputs and status.
+// tick and take are shared; each instance has its own salvo address, fetch,
+// bypass bits, AXI4 master (m0_axi_*, m1_axi_*), outputs and status.
 module tb_snap_select_cascade
   import snap_select_pkg::*;
 #(
@@ -20,10 +20,10 @@ module tb_snap_select_cascade
     input  logic [ N_INPUTS*SAMPLE_W-1:0] in_pcm,
     input  logic                          sample_tick,
     input  logic                          take,
-    input  logic [         N_OUTPUTS-1:0] xfade_bypass,
     // instance 0: commands and status
     input  logic [        AXI_ADDR_W-1:0] salvo_addr_0,
     input  logic                          fetch_0,
+    input  logic [         N_OUTPUTS-1:0] xfade_bypass_0,
     output logic [N_OUTPUTS*SAMPLE_W-1:0] out_pcm_0,
     output logic                          out_tick_0,
     output logic                          fetch_done_0,
@@ -78,6 +78,7 @@ module tb_snap_select_cascade
     // instance 1: commands and status
     input  logic [        AXI_ADDR_W-1:0] salvo_addr_1,
     input  logic                          fetch_1,
+    input  logic [         N_OUTPUTS-1:0] xfade_bypass_1,
     output logic [N_OUTPUTS*SAMPLE_W-1:0] out_pcm_1,
     output logic                          out_tick_1,
     output logic                          fetch_done_1,
@@ -144,7 +145,7 @@ module tb_snap_select_cascade
       .rst_n           (rst_n),
       .in_pcm          (in_pcm),
       .sample_tick     (sample_tick),
-      .xfade_bypass    (xfade_bypass),
+      .xfade_bypass    (xfade_bypass_0),
       .out_pcm         (out_pcm_0),
       .out_tick        (out_tick_0),
       .salvo_addr      (salvo_addr_0),
@@ -213,7 +214,7 @@ module tb_snap_select_cascade
       .rst_n           (rst_n),
       .in_pcm          (in_pcm),
       .sample_tick     (sample_tick),
-      .xfade_bypass    (xfade_bypass),
+      .xfade_bypass    (xfade_bypass_1),
       .out_pcm         (out_pcm_1),
       .out_tick        (out_tick_1),
       .salvo_addr      (salvo_addr_1),

@@ -19,6 +19,7 @@ TEST_MODULE = "cocotb_snap_select_cascade"
 TESTS = (
     "cascade_take_together",
     "cascade_bypass",
+    "cascade_bypass_per_instance",
     "cascade_rejected_fetch",
     "cascade_wrong_take_splits",
 )

@@ -184,11 +184,14 @@ gls:
 coverage:
 	BUILD=$(BUILD) JOBS=$(JOBS) PYTHON=$(PYTHON) bash tb/common/run_coverage.sh $(BLOCKS)
 
-# Mutation testing of snap_select: each one-line fault of
-# tests/cases/snap_select_mutants.tsv on a copy of the RTL against its test,
-# three at once; outside CI.
+# Mutation testing of every block with a table tests/cases/<block>_mutants.tsv
+# (MUTANT_BLOCKS to choose some): each one-line fault, located by its text, on
+# a copy of the RTL against its test, three at once; outside CI. MUTANT_CHECK=1
+# only checks that every row changes its one line and names a test.
+MUTANT_BLOCKS ?=
+MUTANT_CHECK ?=
 mutants:
-	BUILD=$(BUILD) PYTHON=$(PYTHON) bash tb/snap_select/mutants/run_mutants.sh
+	BUILD=$(BUILD) PYTHON=$(PYTHON) bash tb/common/run_mutants.sh $(if $(MUTANT_CHECK),--check) $(MUTANT_BLOCKS)
 
 clean:
 	rm -rf $(BUILD)

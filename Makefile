@@ -158,10 +158,12 @@ SYNTH_RUNS ?=
 synth:
 	SYNTH_WORK_HOME=$${SYNTH_WORK_HOME:-$(BUILD)/synth} bash flow/synth.sh $(SYNTH_RUNS)
 
-# ASAP7 layout of snap_select with the OpenROAD flow scripts, synthesis through
-# the final report, checked by flow/pnr_report.tcl; outside CI. PNR_RUNS
-# chooses the runs (default: the defaults); the flow's files go to
-# PNR_WORK_HOME, by default $(BUILD)/pnr.
+# ASAP7 layout of a block's top with the OpenROAD flow scripts, synthesis
+# through the final report, checked by flow/pnr_report.tcl; outside CI.
+# PNR_RUNS chooses the runs: snap_select_default (the default),
+# snap_select_two, snap_select_small, tdm_rx_default, tdm_tx_default,
+# wclk_lock_default; the flow's files go to PNR_WORK_HOME, by default
+# $(BUILD)/pnr.
 PNR_RUNS ?=
 pnr:
 	PNR_WORK_HOME=$${PNR_WORK_HOME:-$(BUILD)/pnr} bash flow/pnr.sh $(PNR_RUNS)

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# Lays out snap_select for ASAP7 with the OpenROAD flow scripts, synthesis
-# through the final report, one parameter set at a time, and checks each
-# layout with pnr_report.tcl. Records the flow's peak memory and wall time.
-# Arguments, if any, name the runs to make (default: the defaults). The flow's
-# files go to PNR_WORK_HOME (default build/pnr).
+# Lays out a block's top for ASAP7 with the OpenROAD flow scripts, synthesis
+# through the final report, one run at a time, and checks each layout with
+# pnr_report.tcl. Records the flow's peak memory and wall time. Arguments, if
+# any, name the runs to make (default: snap_select_default). The flow's files
+# go to PNR_WORK_HOME (default build/pnr).
 set -euo pipefail
 
 flow_root=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
@@ -18,21 +18,53 @@ max_cells=${PNR_MAX_CELLS:-0}
 # whole flow; PNR_RESUME=1 goes on from the steps already made instead (the
 # figures then cover only the steps run).
 resume=${PNR_RESUME:-0}
-design_config="$flow_root/snap_select/pnr.mk"
 
 # Yosys's ABC hangs with a long TMPDIR and with TERM unset.
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
-# Each run: its name and VERILOG_TOP_PARAMS (a Tcl list of parameter and
-# value); parameters not named keep their defaults. snap_select_two keeps
-# every default but the number of outputs: two mix channels of the full
-# datapath, about 11,000 cells. snap_select_small: about 5,000 cells.
-all_runs=(snap_select_default snap_select_two snap_select_small)
+# Each run: its name, its block (the design config flow/<block>/pnr.mk), its
+# top module and VERILOG_TOP_PARAMS (a Tcl list of parameter and value);
+# parameters not named keep their defaults. snap_select_two keeps every
+# default but the number of outputs: two mix channels of the full datapath,
+# about 11,000 cells. snap_select_small: about 5,000 cells. The tops of
+# tdm_port and wclk_lock: about 2,000 cells each.
+all_runs=(snap_select_default snap_select_two snap_select_small tdm_rx_default tdm_tx_default
+  wclk_lock_default)
+declare -A run_block=(
+  [snap_select_default]=snap_select
+  [snap_select_two]=snap_select
+  [snap_select_small]=snap_select
+  [tdm_rx_default]=tdm_port
+  [tdm_tx_default]=tdm_port
+  [wclk_lock_default]=wclk_lock
+)
+declare -A run_top=(
+  [snap_select_default]=snap_select
+  [snap_select_two]=snap_select
+  [snap_select_small]=snap_select
+  [tdm_rx_default]=tdm_rx
+  [tdm_tx_default]=tdm_tx
+  [wclk_lock_default]=wclk_lock
+)
 declare -A top_params=(
   [snap_select_default]=""
   [snap_select_two]="N_OUTPUTS 2"
   [snap_select_small]="N_OUTPUTS 2 N_INPUTS 2 SAMPLE_W 16 XFADE_LEN 4"
+  [tdm_rx_default]=""
+  [tdm_tx_default]=""
+  [wclk_lock_default]=""
+)
+# The net whose buffer tree pnr_report.tcl traces in each block (its
+# PNR_FANOUT; the report says which): snap_select's sample_tick input, which
+# enables every mix channel and crossfade control; in tdm_port the widest net
+# that the BCLK edge detector drives within the clock, a strobe of BCLK's
+# edges that loads or clears a whole frame's registers; in wclk_lock the tick
+# register's output, which drives only its port: the out path of sample_tick.
+declare -A block_fanout=(
+  [snap_select]="input_port sample_tick"
+  [tdm_port]="strobe {BCLK strobe} u_frontend.bclk_sync u_frontend.bclk_prev_q"
+  [wclk_lock]="register_output sample_tick"
 )
 runs=("${@:-snap_select_default}")
 for run in "${runs[@]}"; do
@@ -46,8 +78,12 @@ done
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # orfs_command RUN: the flow's make for one run, into the array orfs_make.
+# The top goes to the flow in DESIGN_NAME through the environment (each
+# config.mk sets it with ?=), so that a block's own top needs no argument.
 orfs_command() {
-  orfs_make=(make --no-print-directory -C "$flow_home" DESIGN_CONFIG="$design_config"
+  export DESIGN_NAME=${run_top[$1]}
+  orfs_make=(make --no-print-directory -C "$flow_home"
+    DESIGN_CONFIG="$flow_root/${run_block[$1]}/pnr.mk"
     WORK_HOME="$work_home" FLOW_VARIANT="$1" NUM_CORES="$num_cores"
     VERILOG_TOP_PARAMS="${top_params[$1]}")
 }
@@ -75,7 +111,7 @@ mkdir -p "$work_home"
 status=0
 summary=()
 for run in "${runs[@]}"; do
-  echo "=== $run (${top_params[$run]:-defaults}): ASAP7, $num_cores threads"
+  echo "=== $run (${run_top[$run]}, ${top_params[$run]:-defaults}): ASAP7, $num_cores threads"
   flow_log="$work_home/pnr_$run.log"
   : > "$flow_log"
   report="$work_home/report_$run.txt"
@@ -98,7 +134,7 @@ for run in "${runs[@]}"; do
   /usr/bin/time -v -o "$work_home/time_${run}_synth.txt" "${orfs_make[@]}" synth \
     >> "$flow_log" 2>&1 || flow_status=$?
   cells=$(sed -En 's/^ +([0-9]+) +[0-9.eE+]+ +cells$/\1/p' "$reports_dir/synth_stat.txt" \
-    2> /dev/null | tail -n 1)
+    2> /dev/null | tail -n 1) || true
   if ((flow_status != 0)) || [[ -z $cells ]]; then
     echo "pnr $run: FAILED in synthesis, see $flow_log"
     tail -n 20 "$flow_log"
@@ -133,7 +169,7 @@ for run in "${runs[@]}"; do
   report_status=0
   openroad_exe=$(orfs_var "$run" OPENROAD_EXE)
   PNR_RESULTS_DIR="$results_dir" PNR_REPORTS_DIR="$reports_dir" PNR_LOG_DIR="$log_dir" \
-    PNR_TOP=snap_select \
+    PNR_TOP="${run_top[$run]}" PNR_FANOUT="${block_fanout[${run_block[$run]}]}" \
     PNR_WC_LIB_FILES="$(orfs_var "$run" WC_LIB_FILES)" \
     PNR_BC_LIB_FILES="$(orfs_var "$run" BC_LIB_FILES)" \
     "$openroad_exe" -no_splash -no_init -threads "$num_cores" -exit "$flow_root/pnr_report.tcl" \

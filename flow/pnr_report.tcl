@@ -1,8 +1,8 @@
-# Checks one snap_select layout after detailed route: reads the flow's reports
-# and the routed block with its extracted parasitics, and prints one line per
-# figure. Exits 1, after "pnr: FAILED", on a missing report, an unparsed
-# figure, negative setup slack at WC, a hold violation at BC, a DRC error or
-# a latch.
+# Checks one layout of a block's top after detailed route: reads the flow's
+# reports and the routed block with its extracted parasitics, and prints one
+# line per figure, the block's high-fanout net (PNR_FANOUT) included. Exits 1,
+# after "pnr: FAILED", on a missing report, an unparsed figure, negative setup
+# slack at WC, a hold violation at BC, a DRC error or a latch.
 
 set results_dir $::env(PNR_RESULTS_DIR)
 set reports_dir $::env(PNR_REPORTS_DIR)
@@ -273,9 +273,18 @@ if { $power_text ne "" } {
 }
 
 # ---------------------------------------------------------------------------
-# sample_tick: the buffer tree from the pin to the enables of R1 and of
-# crossfade control, its depth and the worst setup slack at WC through the
-# pins that it drives.
+# The block's high-fanout net, PNR_FANOUT (a Tcl list: a kind and its
+# arguments), chosen per block and named in the report:
+#   input_port PORT: the tree from an input port; snap_select's sample_tick,
+#     to the enables of R1 and of crossfade control.
+#   strobe LABEL NET...: the widest tree that the drivers of the nets reach
+#     within one clock, through logic and no register; tdm_port's strobes of
+#     the BCLK edge detector.
+#   register_output PORT: the tree from the register that drives an output
+#     port; wclk_lock's tick register, whose only load is its port.
+#   none REASON: no tree; the report says so and why.
+# For the tree: its depth and the worst setup slack at WC through the pins
+# and output ports that it drives.
 # ---------------------------------------------------------------------------
 proc is_repeater { inst } {
   set lib_cell [get_lib_cells -quiet -of_objects $inst]
@@ -285,16 +294,31 @@ proc is_repeater { inst } {
   return [expr { [get_property $lib_cell is_buffer] || [get_property $lib_cell is_inverter] }]
 }
 
-set tick_port [get_ports -quiet sample_tick]
-if { $tick_port eq "" } {
-  fail "no sample_tick port"
-} else {
-  # Breadth first from the port: each level is one buffer or inverter more
-  # (the input buffer and the inverters of synthesis count as well). The pins
-  # driven are the first ones that are not a buffer's or an inverter's: the
-  # enable logic in front of the flip-flops.
-  set tick_net [[[ord::get_db_block] findBTerm sample_tick] getNet]
-  set frontier [list [get_nets [$tick_net getName]]]
+# output_pin_net INST: the net on the output pin of a one-output cell, or "".
+proc output_pin_net { inst } {
+  set pin [get_pins -quiet -of_objects $inst -filter "direction == output"]
+  if { [llength $pin] != 1 } {
+    return ""
+  }
+  return [get_nets -quiet -of_objects $pin]
+}
+
+# port_net NAME: the net on a top-level port, or "".
+proc port_net { name } {
+  set bterm [[ord::get_db_block] findBTerm $name]
+  if { $bterm eq "NULL" || [$bterm getNet] eq "NULL" } {
+    return ""
+  }
+  return [get_nets -quiet [[$bterm getNet] getName]]
+}
+
+# buffer_tree NET: breadth first from the net, each level one buffer or
+# inverter more (the input buffer and the inverters of synthesis count as
+# well). The pins driven are the first ones that are not a buffer's or an
+# inverter's, and the output ports; returns a dict of depth, repeaters, sinks
+# (those pins and ports) and level_sinks (their number per level).
+proc buffer_tree { net } {
+  set frontier [list $net]
   set depth 0
   set repeaters 0
   set sinks [list]
@@ -302,17 +326,23 @@ if { $tick_port eq "" } {
   while { [llength $frontier] > 0 } {
     set next [list]
     set this_level_sinks 0
-    foreach net $frontier {
-      foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+    foreach level_net $frontier {
+      foreach pin [get_pins -quiet -of_objects $level_net -filter "direction == input"] {
         set inst [get_cells -of_objects $pin]
         if { [is_repeater $inst] } {
           incr repeaters
-          lappend next [get_nets -of_objects \
-            [get_pins -of_objects $inst -filter "direction == output"]]
+          set repeater_net [output_pin_net $inst]
+          if { $repeater_net ne "" } {
+            lappend next $repeater_net
+          }
         } else {
           lappend sinks $pin
           incr this_level_sinks
         }
+      }
+      foreach port [get_ports -quiet -of_objects $level_net -filter "direction == output"] {
+        lappend sinks $port
+        incr this_level_sinks
       }
     }
     lappend level_sinks $this_level_sinks
@@ -321,24 +351,139 @@ if { $tick_port eq "" } {
     }
     set frontier $next
   }
-  # Timing endpoints, register inputs, in the tick's combinational fanout.
-  set tick_registers [llength [get_fanout -from $tick_port -endpoints_only -flat]]
+  return [dict create depth $depth repeaters $repeaters sinks $sinks level_sinks $level_sinks]
+}
+
+# register_names: a dict whose keys are the full names of the registers.
+proc register_names { } {
+  set names [dict create]
+  foreach register [all_registers -cells] {
+    dict set names [get_full_name $register] 1
+  }
+  return $names
+}
+
+# fanout_source: sets fanout_label, fanout_from (the port or pin that drives
+# the tree) and fanout_net, and returns the text that names the choice; ""
+# after a failure, "none" for no tree.
+proc fanout_source { } {
+  global fanout_label fanout_from fanout_net
+  if { ![info exists ::env(PNR_FANOUT)] } {
+    fail "PNR_FANOUT is not set"
+    return ""
+  }
+  set spec $::env(PNR_FANOUT)
+  set args [lrange $spec 1 end]
+  switch -- [lindex $spec 0] {
+    input_port {
+      set fanout_label [lindex $args 0]
+      set fanout_from [get_ports -quiet $fanout_label -filter "direction == input"]
+      if { $fanout_from eq "" } {
+        fail "no $fanout_label input port"
+        return ""
+      }
+      set fanout_net [port_net $fanout_label]
+      return "the input port $fanout_label"
+    }
+    strobe {
+      set fanout_label [lindex $args 0]
+      set from_pins [list]
+      foreach name [lrange $args 1 end] {
+        set net [get_nets -quiet $name]
+        if { $net eq "" } {
+          fail "no net $name for the $fanout_label"
+          return ""
+        }
+        lappend from_pins {*}[get_pins -quiet -of_objects $net -filter "direction == output"]
+      }
+      set registers [register_names]
+      # The gates that the drivers reach within one clock, each output with
+      # its tree; the widest (the first of equals) is the strobe.
+      set widest -1
+      foreach inst [get_fanout -from $from_pins -flat -only_cells -trace_arcs timing] {
+        if { [dict exists $registers [get_full_name $inst]] || [is_repeater $inst] } {
+          continue
+        }
+        set net [output_pin_net $inst]
+        if { $net eq "" } {
+          continue
+        }
+        set width [llength [dict get [buffer_tree $net] sinks]]
+        if { $width > $widest } {
+          set widest $width
+          set fanout_net $net
+        }
+      }
+      if { $widest < 0 } {
+        fail "[join [lrange $args 1 end] {, }] drive no gate within one clock"
+        return ""
+      }
+      set fanout_from [get_pins -of_objects $fanout_net -filter "direction == output"]
+      return [format "the %s: of the nets that %s drive within one clock, the one with the\
+        widest tree, %s (from %s, %s)" $fanout_label [join [lrange $args 1 end] ", "] \
+        [get_full_name $fanout_net] [get_full_name $fanout_from] \
+        [get_property [get_lib_cells -of_objects [get_cells -of_objects $fanout_from]] name]]
+    }
+    register_output {
+      set port_name [lindex $args 0]
+      set fanout_label "$port_name register"
+      set port [get_ports -quiet $port_name -filter "direction == output"]
+      if { $port eq "" } {
+        fail "no $port_name output port"
+        return ""
+      }
+      # Back from the port through the flow's output buffer and any other
+      # repeater to the register.
+      set driver [get_pins -quiet -of_objects [port_net $port_name] -filter "direction == output"]
+      while { $driver ne "" && [is_repeater [get_cells -of_objects $driver]] } {
+        set driver [get_pins -quiet -of_objects [get_nets -quiet -of_objects \
+          [get_pins -of_objects [get_cells -of_objects $driver] -filter "direction == input"]] \
+          -filter "direction == output"]
+      }
+      if { [llength $driver] != 1
+        || ![dict exists [register_names] [get_full_name [get_cells -of_objects $driver]]] } {
+        fail "$port_name is not driven by a register through repeaters"
+        return ""
+      }
+      set fanout_from $driver
+      set fanout_net [get_nets -of_objects $driver]
+      return [format "the output of %s's register, %s" $port_name [get_full_name $driver]]
+    }
+    none {
+      return "none"
+    }
+  }
+  fail "PNR_FANOUT: no kind [lindex $spec 0] (input_port, strobe, register_output, none)"
+  return ""
+}
+
+set fanout_choice [fanout_source]
+if { $fanout_choice eq "none" } {
+  figure "high-fanout net" "none traced ([join [lrange $::env(PNR_FANOUT) 1 end]])"
+} elseif { $fanout_choice ne "" } {
+  figure "high-fanout net" $fanout_choice
+  set tree [buffer_tree $fanout_net]
+  set sinks [dict get $tree sinks]
+  # Timing endpoints, register inputs and output ports, in the source's
+  # combinational fanout.
+  set fanout_registers [llength [get_fanout -from $fanout_from -endpoints_only -flat]]
   if { [llength $sinks] == 0 } {
-    fail "sample_tick drives no pins"
+    fail "$fanout_label drives no pins"
   } else {
     set path_ends [find_timing_paths -path_delay max -corner WC -through $sinks]
     if { [llength $path_ends] == 0 } {
-      fail "no timing path through the pins that sample_tick drives"
+      fail "no timing path through the pins that $fanout_label drives"
     } else {
       set path_end [lindex $path_ends 0]
-      set tick_slack [get_property $path_end slack]
-      set tick_end [get_full_name [get_property $path_end endpoint]]
-      figure "sample_tick buffer tree" [format "depth %d (%d buffers and inverters), %d pins\
-        driven (per level: %s), %d register endpoints" $depth $repeaters [llength $sinks] \
-        [join $level_sinks /] $tick_registers]
-      figure "sample_tick worst setup slack at WC through the pins it drives" \
-        [format "%.1f ps (to %s)" $tick_slack $tick_end]
-      puts "=== worst setup path at WC through the pins that sample_tick drives"
+      set fanout_slack [get_property $path_end slack]
+      set fanout_end [get_full_name [get_property $path_end endpoint]]
+      figure "$fanout_label buffer tree" [format "depth %d (%d buffers and inverters), %d pins\
+        driven (per level: %s), %d register endpoints" [dict get $tree depth] \
+        [dict get $tree repeaters] [llength $sinks] [join [dict get $tree level_sinks] /] \
+        $fanout_registers]
+      figure "$fanout_label worst setup slack at WC through the pins it drives" \
+        [format "%.1f ps (to %s)" $fanout_slack $fanout_end]
+      puts "=== worst setup path at WC through the pins that $fanout_label drives"
       report_checks -path_delay max -corner WC -through $sinks -format full_clock_expanded \
         -digits 1
     }

@@ -168,10 +168,11 @@ PNR_RUNS ?=
 pnr:
 	PNR_WORK_HOME=$${PNR_WORK_HOME:-$(BUILD)/pnr} bash flow/pnr.sh $(PNR_RUNS)
 
-# SymbiYosys proofs of snap_select's take control, salvo fetch and crossfade
-# control; outside CI.
+# SymbiYosys proofs of every block's tb/<block>/formal folder: snap_select's
+# take control, salvo fetch and crossfade control, wclk_lock's state machine
+# and ticks, tdm_port's receiver and transmitter; outside CI.
 formal:
-	BUILD=$(BUILD) bash tb/snap_select/formal/run_formal.sh
+	BUILD=$(BUILD) bash tb/common/run_formal.sh $(wildcard $(foreach block,$(BLOCKS),tb/$(block)/formal))
 
 # Gate-level simulation of snap_select on Icarus with the ASAP7 cell models,
 # from x, under cocotb; synthesizes at the defaults first unless GLS_NETLIST

@@ -3,15 +3,12 @@ parameter sets: one build per set, each running the cocotb tests chosen for it i
 simulation.
 """
 
-import json
-
 import pytest
 
-from sim_runner import grouped_cases, run_cocotb
-from wclk_env import PARAMS_ENV
+from sim_runner import grouped_cases
+from wclk_env import run_wclk_tests
 from wclk_model import Params
 
-BLOCK = "wclk_lock"
 TEST_MODULE = "cocotb_wclk_lock"
 
 # Enable and reset in every state run at the defaults and in the 44.1 kHz set, whose nominal
@@ -92,13 +89,4 @@ KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 @pytest.mark.parametrize("set_name, tests", grouped_cases(PARAM_SETS, KNOWN_FAILURES))
 def test_wclk_lock(set_name, tests):
-    params = PARAM_SETS[set_name][0]
-    run_cocotb(
-        BLOCK,
-        BLOCK,
-        TEST_MODULE,
-        parameters=params.hdl(),
-        extra_env={PARAMS_ENV: json.dumps(params.hdl())},
-        seed=SEEDS.get(set_name, 1),
-        testcases=tests,
-    )
+    run_wclk_tests(TEST_MODULE, PARAM_SETS[set_name][0], tests, seed=SEEDS.get(set_name, 1))

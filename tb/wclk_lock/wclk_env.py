@@ -26,6 +26,21 @@ def params_from_env() -> Params:
     return Params.from_hdl(json.loads(os.environ.get(PARAMS_ENV, "{}")))
 
 
+def run_wclk_tests(test_module: str, params: Params, tests, seed: int = 1) -> None:
+    """pytest side: builds wclk_lock at params and runs the cocotb tests of test_module."""
+    from sim_runner import run_cocotb
+
+    run_cocotb(
+        "wclk_lock",
+        "wclk_lock",
+        test_module,
+        parameters=params.hdl(),
+        extra_env={PARAMS_ENV: json.dumps(params.hdl())},
+        seed=seed,
+        testcases=tests,
+    )
+
+
 @dataclass
 class Observed:
     """What the design did in a run, in cycles from its edge 0."""

@@ -1,19 +1,16 @@
 """pytest runners of the wclk_lock tests of the cases the other top-level tests leave out
-(cocotb_wclk_cov): an acquisition from HOLDOVER that times out and silences longer than the
+(cocotb_wclk_timeouts): an acquisition from HOLDOVER that times out and silences longer than the
 period counter's range, at the defaults and at the 44.1 kHz set of the narrowest counts and
 window, on the builds of test_wclk_lock.
 """
 
-import json
-
 import pytest
 
-from sim_runner import grouped_cases, run_cocotb
-from wclk_env import PARAMS_ENV
+from sim_runner import grouped_cases
+from wclk_env import run_wclk_tests
 from wclk_model import Params
 
-BLOCK = "wclk_lock"
-TEST_MODULE = "cocotb_wclk_cov"
+TEST_MODULE = "cocotb_wclk_timeouts"
 
 ALL = ("holdover_acquire_timeout", "freerun_counter_saturation")
 
@@ -34,14 +31,5 @@ KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
 @pytest.mark.parametrize("set_name, tests", grouped_cases(PARAM_SETS, KNOWN_FAILURES))
-def test_wclk_cov(set_name, tests):
-    params = PARAM_SETS[set_name][0]
-    run_cocotb(
-        BLOCK,
-        BLOCK,
-        TEST_MODULE,
-        parameters=params.hdl(),
-        extra_env={PARAMS_ENV: json.dumps(params.hdl())},
-        seed=SEEDS[set_name],
-        testcases=tests,
-    )
+def test_wclk_timeouts(set_name, tests):
+    run_wclk_tests(TEST_MODULE, PARAM_SETS[set_name][0], tests, seed=SEEDS[set_name])

@@ -1,17 +1,15 @@
-"""pytest runners of the wclk_lock tests for cases the other tests leave open
-(cocotb_wclk_mutant_kills), on the builds of the top-level tests' parameter sets.
+"""pytest runners of the glitch-burst tests of wclk_lock (cocotb_wclk_glitch_bursts): runs of
+the other level shorter than GLITCH_LEN, one or two samples apart, on the builds of the
+top-level tests' parameter sets.
 """
-
-import json
 
 import pytest
 
-from sim_runner import grouped_cases, run_cocotb
-from wclk_env import PARAMS_ENV
+from sim_runner import grouped_cases
+from wclk_env import run_wclk_tests
 from wclk_model import Params
 
-BLOCK = "wclk_lock"
-TEST_MODULE = "cocotb_wclk_mutant_kills"
+TEST_MODULE = "cocotb_wclk_glitch_bursts"
 
 # The defaults, and GLITCH_LEN = 16, where runs of up to 15 samples are glitches. At
 # GLITCH_LEN = 1 the filter reports no glitch.
@@ -29,13 +27,5 @@ KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
 @pytest.mark.parametrize("set_name, tests", grouped_cases(PARAM_SETS, KNOWN_FAILURES))
-def test_wclk_mutant_kills(set_name, tests):
-    params = PARAM_SETS[set_name][0]
-    run_cocotb(
-        BLOCK,
-        BLOCK,
-        TEST_MODULE,
-        parameters=params.hdl(),
-        extra_env={PARAMS_ENV: json.dumps(params.hdl())},
-        testcases=tests,
-    )
+def test_wclk_glitch_bursts(set_name, tests):
+    run_wclk_tests(TEST_MODULE, PARAM_SETS[set_name][0], tests, seed=1)

@@ -31,7 +31,11 @@ Clock, reset and samples
 
 * One clock, ``clk``, for audio and AXI, at 300 MHz on ASAP7. ``make synth``
   synthesizes the block and times its setup paths at the slow corner before
-  placement; the README gives the figures.
+  placement; ``make pnr`` lays it out (setup at the slow corner, hold at the
+  fast corner, input and output delays of 20 % of the period); the README
+  gives the figures. ``sample_tick`` enables every R1 register and crossfade
+  control (about 2,300 flip-flops at the defaults): the layout buffers it in
+  a tree of 7 levels with over 2 ns of slack, so drive it from a register.
 * ``rst_n`` is synchronous, active low; see *Reset* below.
 * ``sample_tick`` is a one-clock pulse per sample, at least 64 clocks apart.
   ``in_pcm`` must be valid in the tick cycle; it is sampled at that edge and

@@ -823,4 +823,9 @@ Outside ``make test``: ``make formal`` proves take control's ordering
 properties, the fetch unit's AXI master rules and crossfade control's
 invariants (at ``N_OUTPUTS`` 1 and 2, ``L`` = 1, 4 and 8) with SymbiYosys;
 ``make gls`` simulates the synthesized netlist at the defaults in Icarus from
-unknown values, with the top-level environment against the model.
+unknown values, with the top-level environment against the model, and the
+routed netlist of the layout when ``GLS_NETLIST`` names it; ``make coverage``
+measures line, branch and toggle coverage and the test plan's cover bins;
+``make mutants`` runs the block's deliberate test bugs; ``make synth`` and
+``make pnr`` synthesize and lay the block out on ASAP7 at 300 MHz. The README
+gives their figures.

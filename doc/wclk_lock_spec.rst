@@ -478,7 +478,8 @@ cycle n + 1.
   fire is ``P_int + carry`` cycles later. Over many steps the intervals
   average ``P`` to ``2^-F`` clock, so the long-run tick rate is the rate of
   ``P``.
-* Otherwise ``fw_count`` counts down by one each clock.
+* Otherwise, outside the tracking of LOCKED below, ``fw_count`` counts down by
+  one each clock.
 
 Per state (while enabled):
 
@@ -502,6 +503,11 @@ In LOCKED:
   (from the fourth cycle after the reference cycle on, when the bounds have
   followed that edge's update; before that it comes from the bounds of the
   previous period, and neither an acceptance nor a close can happen there).
+  Through the third cycle after the reference cycle the countdown follows the
+  bounds (``fw_count := win_hi - count - 1``) even when a bad event has
+  disturbed the period, so that from the fourth cycle on ``fw_count`` is
+  ``A_int + W - count`` with the settled bounds until the flywheel fires: the
+  close of a disturbed period is ``A_int + W`` after the reference too.
   The flywheel's fire is therefore the window close.
 * A missing edge is a fire: the tick is made and the flywheel steps. The
   missing-edge tick comes exactly where the tick of an edge accepted at the
@@ -773,8 +779,9 @@ assert:
   ``bad`` of each cycle).
 * ``wl_tick_gen_checker``: ticks exactly in the cycle after an accepted edge,
   a fire (outside the lock edge) or a lock edge that passes the rule, and no
-  other time; in LOCKED, from the fourth cycle of an undisturbed period,
-  ``fw_count = win_hi - count``; ``fw_frac`` 0 after a re-phase; a step by
+  other time; in LOCKED, through the third cycle after a re-phase,
+  ``fw_count`` follows ``win_hi - count - 1``, and from the fourth cycle until
+  the flywheel fires ``fw_count = win_hi - count``; ``fw_frac`` 0 after a re-phase; a step by
   the formula; ``P`` = ``NOM_FX`` after start, following ``avg`` in LOCKED and
   constant otherwise; ``since_tick`` consistent with ``sample_tick``; exactly
   one tick between two closes in HOLDOVER.
@@ -869,8 +876,15 @@ Test plan (at the defaults unless stated):
 44.1 kHz nominal with ``LOCK_COUNT`` 1, ``LOSS_COUNT`` 1, ``TOLERANCE`` 1 and
 ``GLITCH_LEN`` 16; and the illegal parameters in Verilator, slang and Yosys.
 The 600 MHz set also runs a lock edge that falls on a flywheel fire with an
-8 kHz word clock (below half the free-run rate). Not simulated: ``PERIOD_W``
-24 (``make lint`` and ``make elab`` only).
+8 kHz word clock (below half the free-run rate). Directed tests add an
+acquisition from HOLDOVER that times out and silences longer than the period
+counter's range, bursts of glitches one or two samples apart, and a spurious
+edge 2 to 9 clocks after an accepted edge in LOCKED with period steps that
+lower W (the close of the disturbed period at the settled ``A_int + W``).
+Not simulated: ``PERIOD_W`` 24 (``make lint`` and ``make elab`` only).
+``make formal`` proves the state, status and error rules with any word clock
+and the free-run tick timing with none; ``make coverage`` and ``make mutants``
+measure the tests. The README gives their figures.
 
 Integration
 ===========

@@ -6,6 +6,7 @@
 module wclk_lock_checker #(
     parameter  int unsigned CLK_FREQ_HZ     = 300_000_000,
     parameter  int unsigned NOMINAL_RATE_HZ = 48_000,
+    parameter  int unsigned TOLERANCE       = 8,
     parameter  int unsigned PERIOD_W        = 16,
     localparam int unsigned FRAC_W          = 8,
     localparam int unsigned AVG_W           = PERIOD_W + FRAC_W
@@ -28,7 +29,7 @@ module wclk_lock_checker #(
     input logic                accept,
     input logic                lock_edge,
     input logic                fire,
-    input logic [  PERIOD_W:0] win_hi,
+    input logic [PERIOD_W-1:0] avg_int,
     input logic [PERIOD_W-1:0] half_period
 );
 
@@ -42,6 +43,8 @@ module wclk_lock_checker #(
       (64'(CLK_FREQ_HZ) * (64'd1 << FRAC_W) + 64'(NOMINAL_RATE_HZ / 2)) / 64'(NOMINAL_RATE_HZ);
   localparam int unsigned NOM_INT = 32'(NOM_FX >> FRAC_W);
   localparam int unsigned COUNT_MAX = 32'h7fff_ffff;
+  localparam int unsigned WINDOW_MARGIN = 2;
+  localparam int unsigned TOL_SHIFT = 10;
 
   logic [2:0] prev_state;
   logic enabling;
@@ -51,16 +54,25 @@ module wclk_lock_checker #(
   // The first tick after enabling is owed: cycles since the enabling edge.
   logic first_pending;
   int unsigned since_enable;
-  // The interval since the last tick while enabled: the flywheel's bound from the
-  // earlier tick, whether LOCKED was in it and its largest A_int + W, and a lock edge
-  // in it (its tick skipped) with that edge's A_int >> 1.
+  // A_int + W by the window formulas from this cycle's average, and its value for the
+  // reference in force (the last accepted edge or lock edge): taken in the cycle after that
+  // edge, the first to show its update of the average, so that it is the settled bound and
+  // never the window registers' value while they follow the update.
+  int unsigned a_int;
+  int unsigned spec_win_hi;
+  int unsigned ref_win_hi_q;
+  int unsigned ref_win_hi;
+  // The interval since the last tick while enabled: the flywheel's P_int + 1 from the
+  // earlier tick, the bound from the earlier tick (that, or A_int + W of the reference in
+  // force when the earlier tick was in LOCKED), and a lock edge in it (its tick skipped) with
+  // that edge's A_int >> 1; the lock edge was in the cycle before.
   logic in_interval;
   int unsigned fly_limit;
-  logic locked_in;
-  int unsigned win_hi_max;
+  int unsigned start_limit;
   logic lock_in;
   int unsigned lock_half;
-  int unsigned current_win;
+  logic lock_decided;
+  int unsigned stretch_limit;
   int unsigned gap_limit;
   // The last state before ACQUIRE was HOLDOVER.
   logic origin_holdover;
@@ -77,16 +89,13 @@ module wclk_lock_checker #(
   assign p_int = 32'(tick_period_int);
   assign p_int_min = (p_int_prev < p_int) ? p_int_prev : p_int;
   assign enabling = lock_state == FREERUN && prev_state == OFF;
-  assign current_win = (lock_state == LOCKED && 32'(win_hi) > win_hi_max) ? 32'(win_hi) : win_hi_max;
-  always_comb begin
-    gap_limit = fly_limit;
-    if ((locked_in || lock_state == LOCKED) && current_win > gap_limit) begin
-      gap_limit = current_win;
-    end
-    if (lock_in && lock_half + current_win > gap_limit) begin
-      gap_limit = lock_half + current_win;
-    end
-  end
+  assign a_int = 32'(avg_int);
+  assign spec_win_hi = a_int + WINDOW_MARGIN + ((a_int * TOLERANCE) >> TOL_SHIFT);
+  assign ref_win_hi = ref_decided ? spec_win_hi : ref_win_hi_q;
+  // Across a skipped lock-edge tick the bound is A_int >> 1 before the lock edge plus
+  // A_int + W after it; a lock-edge tick that is made ends an interval of the flywheel's.
+  assign stretch_limit = lock_half + ref_win_hi;
+  assign gap_limit = (lock_in && !(lock_decided && sample_tick)) ? stretch_limit : start_limit;
   // A period of LOCKED ends at an accepted edge or a window close, one of HOLDOVER at a fire.
   assign boundary = run && ((lock_state == LOCKED && (accept || fire)) || (lock_state == HOLDOVER && fire));
 
@@ -100,17 +109,20 @@ module wclk_lock_checker #(
       since_enable <= 0;
       in_interval <= 1'b0;
       fly_limit <= 0;
-      locked_in <= 1'b0;
-      win_hi_max <= 0;
+      start_limit <= 0;
+      ref_win_hi_q <= 0;
       lock_in <= 1'b0;
       lock_half <= 0;
       origin_holdover <= 1'b0;
       ref_decided <= 1'b0;
+      lock_decided <= 1'b0;
       last_tick_ref <= 1'b0;
     end else begin
-      prev_state  <= lock_state;
-      p_int_prev  <= p_int;
-      ref_decided <= accept || lock_edge;
+      prev_state   <= lock_state;
+      p_int_prev   <= p_int;
+      ref_decided  <= accept || lock_edge;
+      lock_decided <= lock_edge;
+      ref_win_hi_q <= ref_win_hi;
       if (sample_tick) begin
         gap <= 1;
         have_tick <= 1'b1;
@@ -133,21 +145,14 @@ module wclk_lock_checker #(
       end
       if (lock_state == OFF) begin
         in_interval <= 1'b0;
-        locked_in <= 1'b0;
         lock_in <= 1'b0;
-        win_hi_max <= 0;
       end else if (sample_tick) begin
         in_interval <= 1'b1;
         fly_limit <= p_int + 1;
-        locked_in <= lock_state == LOCKED;
-        win_hi_max <= (lock_state == LOCKED) ? 32'(win_hi) : 0;
+        start_limit <= (lock_state == LOCKED) ? ref_win_hi : p_int + 1;
         lock_in <= lock_edge;
         lock_half <= 32'(half_period);
       end else begin
-        if (lock_state == LOCKED) begin
-          locked_in  <= 1'b1;
-          win_hi_max <= current_win;
-        end
         if (lock_edge) begin
           lock_in   <= 1'b1;
           lock_half <= 32'(half_period);
@@ -193,6 +198,8 @@ module wclk_lock_checker #(
       first_pending && since_enable == NOM_INT && lock_state != OFF |-> sample_tick)
     else $error("no tick NOM_INT = %0d clocks after enabling", NOM_INT);
 
+  // P_int + 1 after a tick outside LOCKED, A_int + W of the reference in force after one in
+  // LOCKED, (A_int >> 1) + A_int + W across a skipped lock-edge tick.
   a_gap_bound: assert property (@(posedge clk) disable iff (!rst_n)
       in_interval && lock_state != OFF |-> gap <= gap_limit)
     else $error("%0d clocks without a tick in state %0d, the bound is %0d", gap, lock_state,
@@ -216,11 +223,12 @@ module wclk_lock_checker #(
     else $error("lock-edge tick %0d clocks after the last, A_int >> 1 is %0d, the flywheel's %0d",
                 gap, $past(half_period), fly_limit);
 
-  // The first missing edge after a reference: the interval is stretched to A_int + W.
+  // The first missing edge after a reference: the interval is stretched to A_int + W, the
+  // settled bound of that reference.
   a_missing_stretch: assert property (@(posedge clk) disable iff (!rst_n)
-      sample_tick && err_missing && last_tick_ref && have_tick |-> gap == 32'($past(win_hi)))
+      sample_tick && err_missing && last_tick_ref && have_tick |-> gap == ref_win_hi)
     else $error("missing-edge tick %0d clocks after the reference's, A_int + W is %0d", gap,
-                $past(win_hi));
+                ref_win_hi);
 
   a_locked: assert property (@(posedge clk) disable iff (!rst_n)
       locked == (lock_state == LOCKED))
@@ -278,6 +286,7 @@ endmodule
 bind wclk_lock wclk_lock_checker #(
     .CLK_FREQ_HZ    (CLK_FREQ_HZ),
     .NOMINAL_RATE_HZ(NOMINAL_RATE_HZ),
+    .TOLERANCE      (TOLERANCE),
     .PERIOD_W       (PERIOD_W)
 ) u_wclk_lock_checker (
     .clk            (clk),
@@ -298,6 +307,6 @@ bind wclk_lock wclk_lock_checker #(
     .accept         (tick_bus.accept),
     .lock_edge      (tick_bus.lock),
     .fire           (tick_bus.fire),
-    .win_hi         (meas_bus.win_hi),
+    .avg_int        (meas_bus.avg[PERIOD_W+FRAC_W-1:FRAC_W]),
     .half_period    (meas_bus.half_period)
 );

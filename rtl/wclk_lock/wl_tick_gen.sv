@@ -21,6 +21,11 @@ module wl_tick_gen
   localparam logic [AVG_W-1:0] NOM_FX = AVG_W'(NOM_FX_VALUE);
   // The first fire comes NOM_INT - 1 clocks after the enabling edge.
   localparam logic [PERIOD_W:0] NOM_COUNT_START = (PERIOD_W + 1)'((NOM_FX_VALUE >> FRAC_W) - 1);
+  // W follows the average one clock after a re-phase's update and win_hi one
+  // clock after W, so win_hi is settled from the third cycle after the
+  // reference cycle (count 3) on: tracking through that cycle loads the
+  // settled close.
+  localparam logic [PERIOD_W:0] SETTLE_COUNT = (PERIOD_W + 1)'(3);
 
   logic [   AVG_W-1:0] fw_period;
   logic [  PERIOD_W:0] fw_count;
@@ -47,7 +52,11 @@ module wl_tick_gen
   assign lock_tick = fire || (since_tick >= meas_bus.half_period);
   assign tick_now = tick_bus.lock ? lock_tick : (tick_bus.accept || fire);
   assign rephase = tick_bus.accept || tick_bus.lock;
-  assign track = tick_bus.in_locked && tick_bus.undisturbed;
+  // A bad event can come before win_hi has followed the re-phase's update;
+  // tracking on through those cycles keeps the close of the disturbed period
+  // at the settled A_int + W instead of the previous W. In LOCKED count is
+  // that low only after an accepted edge or the lock edge.
+  assign track = tick_bus.in_locked && (tick_bus.undisturbed || (meas_bus.count <= SETTLE_COUNT));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -39,8 +39,13 @@ module wl_tick_gen_checker #(
   logic                       stepping;
   logic            [FRAC_W:0] frac_sum;
   longint unsigned            step_count;
-  // Cycles since the last re-phase (1 in the cycle after it), saturating.
+  // Cycles since the last re-phase while running (1 in the cycle after it), saturating; 0
+  // before the first and after a stop.
   logic            [     2:0] rephase_age;
+  // The first three cycles after a re-phase, while the window bound may still follow the
+  // previous average; and whether the flywheel has fired since the re-phase.
+  logic                       settling;
+  logic                       closed;
   // A fire outside LOCKED has happened and the flywheel has run on its own since, and
   // the ticks seen since that fire.
   logic                       fire_chain;
@@ -52,17 +57,26 @@ module wl_tick_gen_checker #(
   assign frac_sum = {1'b0, fw_frac} + {1'b0, period[FRAC_W-1:0]};
   assign step_count = 64'(period[AVG_W-1:FRAC_W]) + 64'(frac_sum[FRAC_W]) - 1;
   assign free_fire = run && fire && !in_locked && !lock;
+  assign settling = (rephase_age != '0) && (rephase_age < 3'd4);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rephase_age <= '0;
+      closed <= 1'b0;
       fire_chain <= 1'b0;
       ticks_since_fire <= '0;
     end else begin
-      if (accept || lock) begin
+      if (!run || start) begin
+        rephase_age <= '0;
+      end else if (accept || lock) begin
         rephase_age <= 3'd1;
-      end else if (rephase_age != '1) begin
+      end else if (rephase_age != '0 && rephase_age != '1) begin
         rephase_age <= rephase_age + 1'b1;
+      end
+      if (run && (accept || lock)) begin
+        closed <= 1'b0;
+      end else if (run && fire) begin
+        closed <= 1'b1;
       end
       if (!run || start || in_locked || lock) begin
         fire_chain <= 1'b0;
@@ -106,14 +120,23 @@ module wl_tick_gen_checker #(
     else $error("fw_frac %0d after a re-phase", fw_frac);
 
   a_countdown: assert property (@(posedge clk) disable iff (!rst_n)
-      run && !start && !fire && !accept && !lock && !(in_locked && undisturbed)
+      run && !start && !fire && !accept && !lock && !(in_locked && (undisturbed || settling))
           |=> fw_count == $past(fw_count) - 1'b1 && fw_frac == $past(fw_frac))
     else $error("fw_count %0d after %0d without a fire or re-phase", fw_count, $past(fw_count));
 
-  // After a re-phase, from the fourth cycle on, the flywheel fires at the window close.
+  // In LOCKED, through the third cycle after a re-phase, the countdown tracks the window bound
+  // even after a bad event, so that it ends at the settled close.
+  a_settle_track: assert property (@(posedge clk) disable iff (!rst_n)
+      run && !start && !fire && !accept && !lock && in_locked && settling
+          |=> fw_count == $past(win_hi - count) - 1'b1 && fw_frac == $past(fw_frac))
+    else $error("fw_count %0d after a re-phase, win_hi - count - 1 was %0d", fw_count,
+                $past(win_hi - count) - 1'b1);
+
+  // After a re-phase, from the fourth cycle on, the flywheel fires at the window close, in an
+  // undisturbed period and after a bad event alike.
   a_rephased_count: assert property (@(posedge clk) disable iff (!rst_n)
-      in_locked && undisturbed && rephase_age >= 3'd4 |-> fw_count == win_hi - count)
-    else $error("fw_count %0d in an undisturbed period, A_int + W - count = %0d", fw_count,
+      in_locked && !closed && rephase_age >= 3'd4 |-> fw_count == win_hi - count)
+    else $error("fw_count %0d before the close after a re-phase, A_int + W - count = %0d", fw_count,
                 win_hi - count);
 
   a_period_follows_avg: assert property (@(posedge clk) disable iff (!rst_n)

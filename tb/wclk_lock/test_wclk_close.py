@@ -40,16 +40,7 @@ SEEDS = {GLITCH_1: 5, "defaults": 5}
 
 # Known design failures, (parameter set, cocotb test): reason. Each stays in the suite as a
 # strict xfail until the design is fixed.
-LATE_CLOSE = (
-    "an edge rejected two clocks after an accepted edge that lowered W leaves the close at the old W: "
-    "A_int + W + 1, past the specification's A_int + W"
-)
-KNOWN_FAILURES: dict[tuple[str, str], str] = {
-    (GLITCH_1, "offset_2_step_1"): LATE_CLOSE,
-    (GLITCH_1, "offset_2_step_half_w"): LATE_CLOSE,
-    (GLITCH_1, "offset_2_step_w"): LATE_CLOSE,
-    (GLITCH_1, "offset_2_step_1_late"): LATE_CLOSE,
-}
+KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
 @pytest.mark.parametrize("set_name, tests", grouped_cases(PARAM_SETS, KNOWN_FAILURES))

@@ -96,6 +96,24 @@ class Build:
         )
 
 
+def run_unit_tests(unit: str, wrapper: str, test_module: str, parameters: dict, tests, seed: int = 1) -> None:
+    """pytest side: builds one unit with its bound checker in its flat-port wrapper and runs
+    the cocotb tests of test_module."""
+    from sim_runner import run_cocotb, tb_dir, unit_sources
+
+    run_cocotb(
+        BLOCK,
+        wrapper,
+        test_module,
+        parameters=parameters,
+        sources=unit_sources(BLOCK, unit, f"{unit}_checker"),
+        extra_sources=[tb_dir(BLOCK) / f"{wrapper}.sv"],
+        extra_env={PARAMS_ENV: json.dumps(parameters)},
+        testcases=tests,
+        seed=seed,
+    )
+
+
 def case_rng(name: str) -> random.Random:
     """A generator for one test on the run's seed."""
     return random.Random(f"{cocotb.RANDOM_SEED}:{name}")

@@ -2,16 +2,13 @@
 bound checker in the flat-port wrapper, two builds (N_CH = 32 and 5); the random case runs
 on a second seed as well."""
 
-import json
-
 import pytest
 
-from sim_runner import grouped_cases, run_cocotb, tb_dir, unit_sources
+from sim_runner import grouped_cases
+from tdm_env import run_unit_tests
 
-BLOCK = "tdm_port"
 TEST_MODULE = "cocotb_tdm_framer"
 TOPLEVEL = "tb_tdm_framer"
-PARAMS_ENV = "TDM_HDL_PARAMS"
 
 ALL = (
     "fr_formats_positions",
@@ -35,18 +32,7 @@ KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
 def run(set_name: str, tests, seed: int = 1) -> None:
-    parameters = PARAM_SETS[set_name][0]
-    run_cocotb(
-        BLOCK,
-        TOPLEVEL,
-        TEST_MODULE,
-        parameters=parameters,
-        sources=unit_sources(BLOCK, "tdm_framer", "tdm_framer_checker"),
-        extra_sources=[tb_dir(BLOCK) / f"{TOPLEVEL}.sv"],
-        extra_env={PARAMS_ENV: json.dumps(parameters)},
-        testcases=tests,
-        seed=seed,
-    )
+    run_unit_tests("tdm_framer", TOPLEVEL, TEST_MODULE, PARAM_SETS[set_name][0], tests, seed)
 
 
 @pytest.mark.parametrize("set_name, tests", grouped_cases(PARAM_SETS, KNOWN_FAILURES))

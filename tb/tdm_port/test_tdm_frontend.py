@@ -2,16 +2,13 @@
 with its bound checker in the flat-port wrapper, at the receiver's two lines (FSYNC and
 SDIN), one build; the random case runs on a second seed as well."""
 
-import json
-
 import pytest
 
-from sim_runner import grouped_cases, run_cocotb, tb_dir, unit_sources
+from sim_runner import grouped_cases
+from tdm_env import run_unit_tests
 
-BLOCK = "tdm_port"
 TEST_MODULE = "cocotb_tdm_frontend"
 TOPLEVEL = "tb_tdm_frontend"
-PARAMS_ENV = "TDM_HDL_PARAMS"
 
 ALL = ("fe_edge_latency", "fe_fastest_slowest", "fe_bclk_loss", "fe_reset", "fe_random")
 
@@ -23,18 +20,7 @@ KNOWN_FAILURES: dict[tuple[str, str], str] = {}
 
 
 def run(set_name: str, tests, seed: int = 1) -> None:
-    parameters = PARAM_SETS[set_name][0]
-    run_cocotb(
-        BLOCK,
-        TOPLEVEL,
-        TEST_MODULE,
-        parameters=parameters,
-        sources=unit_sources(BLOCK, "tdm_bclk_frontend", "tdm_bclk_frontend_checker"),
-        extra_sources=[tb_dir(BLOCK) / f"{TOPLEVEL}.sv"],
-        extra_env={PARAMS_ENV: json.dumps(parameters)},
-        testcases=tests,
-        seed=seed,
-    )
+    run_unit_tests("tdm_bclk_frontend", TOPLEVEL, TEST_MODULE, PARAM_SETS[set_name][0], tests, seed)
 
 
 @pytest.mark.parametrize("set_name, tests", grouped_cases(PARAM_SETS, KNOWN_FAILURES))

@@ -1,6 +1,6 @@
 // Formal harness of tdm_rx: any BCLK, FSYNC, SDIN, enable, format and reset,
 // and the receiver's rules of the specification on rx_frame, rx_pcm,
-// rx_valid and the status outputs, with the framer's position in range.
+// rx_valid and the status outputs, with the framer's properties.
 module formal_tdm_rx
   import tdm_port_pkg::*;
 #(
@@ -21,7 +21,6 @@ module formal_tdm_rx
 );
 
   localparam int unsigned PCM_W = N_CH * SAMPLE_W;
-  localparam int unsigned SLOT_IDX_W = clog2_min1(N_CH);
 
   logic [PCM_W-1:0] rx_pcm;
   logic             rx_frame;
@@ -115,32 +114,23 @@ module formal_tdm_rx
     end
   end
 
-  // The framer's last bit index of the captured slot width.
-  logic [BIT_IDX_W-1:0] last_idx;
-  logic                 framer_running;
-  logic                 framer_held;
-
-  assign last_idx = slot_last_idx(u_dut.u_framer.width_q);
-  assign framer_running = (u_dut.u_framer.state_q == ST_WAIT)
-      || (u_dut.u_framer.state_q == ST_HUNT) || (u_dut.u_framer.state_q == ST_RUN);
-  assign framer_held = framer_running || (u_dut.u_framer.state_q == ST_CFG_ERR);
-
-  // The captured format of the previous cycle.
-  logic        [SLOT_IDX_W-1:0] slots_m1_q;
-  slot_width_e                  width_q;
-  logic                         delay_q;
-  logic                         fsync_rise_q;
-  logic                         sample_rise_q;
-  logic                         framer_held_q;
-
-  always_ff @(posedge clk) begin
-    slots_m1_q    <= u_dut.u_framer.slots_m1_q;
-    width_q       <= u_dut.u_framer.width_q;
-    delay_q       <= u_dut.u_framer.delay_q;
-    fsync_rise_q  <= u_dut.u_framer.fsync_rise_q;
-    sample_rise_q <= u_dut.u_framer.sample_rise_q;
-    framer_held_q <= framer_held;
-  end
+  // The framer's properties.
+  formal_tdm_framer_props #(
+      .N_CH(N_CH)
+  ) u_framer_props (
+      .clk          (clk),
+      .valid        (valid),
+      .valid_prev   (valid_prev),
+      .state_q      (u_dut.u_framer.state_q),
+      .slots_m1_q   (u_dut.u_framer.slots_m1_q),
+      .width_q      (u_dut.u_framer.width_q),
+      .delay_q      (u_dut.u_framer.delay_q),
+      .fsync_rise_q (u_dut.u_framer.fsync_rise_q),
+      .sample_rise_q(u_dut.u_framer.sample_rise_q),
+      .pos_slot_q   (u_dut.u_framer.pos_slot_q),
+      .pos_idx_q    (u_dut.u_framer.pos_idx_q),
+      .idle_cnt_q   (u_dut.u_frontend.idle_cnt_q)
+  );
 
   // verilog_format: off
   // Reset is applied in the first cycle; afterwards it may come at any time.
@@ -188,26 +178,7 @@ module formal_tdm_rx
       !valid_prev || !rx_valid_q || rx_valid || rx_sync_err || rx_bclk_loss || rst_low_q
       || !running_q);
 
-  // The framer: the captured format is stable while running or in CFG_ERR
-  // and legal while running; in RUN the position is within the frame.
-  p_cfg_stable: assert property (@(posedge clk)
-      !valid_prev || !framer_held_q || !framer_held
-      || ((u_dut.u_framer.slots_m1_q == slots_m1_q) && (u_dut.u_framer.width_q == width_q)
-      && (u_dut.u_framer.delay_q == delay_q) && (u_dut.u_framer.fsync_rise_q == fsync_rise_q)
-      && (u_dut.u_framer.sample_rise_q == sample_rise_q)));
-  p_cfg_legal: assert property (@(posedge clk)
-      !valid || !framer_running
-      || ((32'(u_dut.u_framer.slots_m1_q) < N_CH) && (u_dut.u_framer.width_q != 2'd3)));
-  p_position_in_frame: assert property (@(posedge clk)
-      !valid || (u_dut.u_framer.state_q != ST_RUN)
-      || ((u_dut.u_framer.pos_slot_q <= u_dut.u_framer.slots_m1_q)
-      && (u_dut.u_framer.pos_idx_q <= last_idx)));
-  p_state_legal: assert property (@(posedge clk)
-      !valid || (u_dut.u_framer.state_q <= ST_RUN));
-  // The BCLK loss count never passes 4096; the deframer's count of complete
-  // frames never passes 2.
-  p_idle_count: assert property (@(posedge clk)
-      !valid || (u_dut.u_frontend.idle_cnt_q <= IDLE_CNT_W'(BCLK_LOSS_CLKS)));
+  // The deframer's count of complete frames never passes 2.
   p_good_count: assert property (@(posedge clk)
       !valid || (u_dut.u_deframer.good_cnt_q <= 2'd2));
 

@@ -1,7 +1,7 @@
 // Formal harness of tdm_tx: any BCLK, FSYNC, enable, format, slot mask,
 // samples, loads and reset, and the transmitter's rules of the specification
 // on sdout, sdout_en, underrun, overrun and the status outputs, with the
-// framer's position in range.
+// framer's properties.
 module formal_tdm_tx
   import tdm_port_pkg::*;
 #(
@@ -77,17 +77,12 @@ module formal_tdm_tx
   assign valid      = (age_q != 2'd0);
   assign valid_prev = (age_q == 2'd2);
 
-  // The framer's state, last bit index and whether it is running or held.
+  // The framer's last bit index of the captured slot width and its RUN state.
   logic [BIT_IDX_W-1:0] last_idx;
-  logic                 framer_running;
-  logic                 framer_held;
   logic                 in_run;
 
   assign last_idx = slot_last_idx(u_dut.u_framer.width_q);
-  assign in_run = (u_dut.u_framer.state_q == ST_RUN);
-  assign framer_running = (u_dut.u_framer.state_q == ST_WAIT)
-      || (u_dut.u_framer.state_q == ST_HUNT) || in_run;
-  assign framer_held = framer_running || (u_dut.u_framer.state_q == ST_CFG_ERR);
+  assign in_run   = (u_dut.u_framer.state_q == ST_RUN);
 
   // The port is off after an edge that samples reset or enable low; the
   // enable edge samples enable high while off and captures the slot mask.
@@ -183,22 +178,23 @@ module formal_tdm_tx
     end
   end
 
-  // The captured format of the previous cycle.
-  logic        [SLOT_IDX_W-1:0] slots_m1_q;
-  slot_width_e                  width_q;
-  logic                         delay_q;
-  logic                         fsync_rise_q;
-  logic                         sample_rise_q;
-  logic                         framer_held_q;
-
-  always_ff @(posedge clk) begin
-    slots_m1_q    <= u_dut.u_framer.slots_m1_q;
-    width_q       <= u_dut.u_framer.width_q;
-    delay_q       <= u_dut.u_framer.delay_q;
-    fsync_rise_q  <= u_dut.u_framer.fsync_rise_q;
-    sample_rise_q <= u_dut.u_framer.sample_rise_q;
-    framer_held_q <= framer_held;
-  end
+  // The framer's properties.
+  formal_tdm_framer_props #(
+      .N_CH(N_CH)
+  ) u_framer_props (
+      .clk          (clk),
+      .valid        (valid),
+      .valid_prev   (valid_prev),
+      .state_q      (u_dut.u_framer.state_q),
+      .slots_m1_q   (u_dut.u_framer.slots_m1_q),
+      .width_q      (u_dut.u_framer.width_q),
+      .delay_q      (u_dut.u_framer.delay_q),
+      .fsync_rise_q (u_dut.u_framer.fsync_rise_q),
+      .sample_rise_q(u_dut.u_framer.sample_rise_q),
+      .pos_slot_q   (u_dut.u_framer.pos_slot_q),
+      .pos_idx_q    (u_dut.u_framer.pos_idx_q),
+      .idle_cnt_q   (u_dut.u_frontend.idle_cnt_q)
+  );
 
   // verilog_format: off
   // Reset is applied in the first cycle; afterwards it may come at any time.
@@ -254,25 +250,6 @@ module formal_tdm_tx
       !valid || (tx_underrun == expect_underrun_q));
   p_overrun_rule: assert property (@(posedge clk)
       !valid || (tx_overrun == expect_overrun_q));
-
-  // The framer: the captured format is stable while running or in CFG_ERR
-  // and legal while running; in RUN the position is within the frame.
-  p_cfg_stable: assert property (@(posedge clk)
-      !valid_prev || !framer_held_q || !framer_held
-      || ((u_dut.u_framer.slots_m1_q == slots_m1_q) && (u_dut.u_framer.width_q == width_q)
-      && (u_dut.u_framer.delay_q == delay_q) && (u_dut.u_framer.fsync_rise_q == fsync_rise_q)
-      && (u_dut.u_framer.sample_rise_q == sample_rise_q)));
-  p_cfg_legal: assert property (@(posedge clk)
-      !valid || !framer_running
-      || ((32'(u_dut.u_framer.slots_m1_q) < N_CH) && (u_dut.u_framer.width_q != 2'd3)));
-  p_position_in_frame: assert property (@(posedge clk)
-      !valid || !in_run
-      || ((u_dut.u_framer.pos_slot_q <= u_dut.u_framer.slots_m1_q)
-      && (u_dut.u_framer.pos_idx_q <= last_idx)));
-  p_state_legal: assert property (@(posedge clk)
-      !valid || (u_dut.u_framer.state_q <= ST_RUN));
-  p_idle_count: assert property (@(posedge clk)
-      !valid || (u_dut.u_frontend.idle_cnt_q <= IDLE_CNT_W'(BCLK_LOSS_CLKS)));
 
   // Reachability of the cases the properties are about.
   c_sdout_driven: cover property (@(posedge clk) valid && sdout_en && sdout);

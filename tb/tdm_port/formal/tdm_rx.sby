@@ -21,7 +21,7 @@ cover: smtbmc yices
 n_ch = 1 if "n1" in tags else 2 if "n2" in tags else 3
 output(f"read_slang -G N_CH={n_ch} -G SAMPLE_W=16 --top formal_tdm_rx sync_2ff.sv"
        " tdm_port_pkg.sv tdm_bclk_if.sv tdm_frame_if.sv tdm_bclk_frontend.sv tdm_framer.sv"
-       " tdm_rx_deframer.sv tdm_rx.sv formal_tdm_rx.sv")
+       " tdm_rx_deframer.sv tdm_rx.sv formal_tdm_framer_props.sv formal_tdm_rx.sv")
 --pycode-end--
 prep -top formal_tdm_rx
 
@@ -34,4 +34,5 @@ prep -top formal_tdm_rx
 ../../../rtl/tdm_port/tdm_framer.sv
 ../../../rtl/tdm_port/tdm_rx_deframer.sv
 ../../../rtl/tdm_port/tdm_rx.sv
+formal_tdm_framer_props.sv
 formal_tdm_rx.sv

@@ -22,7 +22,7 @@ cover: smtbmc yices
 n_ch = 1 if "n1" in tags else 2 if "n2" in tags else 3
 output(f"read_slang -G N_CH={n_ch} -G SAMPLE_W=16 --top formal_tdm_tx sync_2ff.sv"
        " tdm_port_pkg.sv tdm_bclk_if.sv tdm_frame_if.sv tdm_bclk_frontend.sv tdm_framer.sv"
-       " tdm_tx_serializer.sv tdm_tx.sv formal_tdm_tx.sv")
+       " tdm_tx_serializer.sv tdm_tx.sv formal_tdm_framer_props.sv formal_tdm_tx.sv")
 --pycode-end--
 prep -top formal_tdm_tx
 
@@ -35,4 +35,5 @@ prep -top formal_tdm_tx
 ../../../rtl/tdm_port/tdm_framer.sv
 ../../../rtl/tdm_port/tdm_tx_serializer.sv
 ../../../rtl/tdm_port/tdm_tx.sv
+formal_tdm_framer_props.sv
 formal_tdm_tx.sv

@@ -897,6 +897,11 @@ against ``clk`` and up to 2.5 ns of edge jitter, and monitors SDOUT and
 Not run: the front end at one line (the transmitter's) alone; it runs only
 inside ``tdm_tx``.
 
+``make formal`` proves the receiver's and the transmitter's output and framing
+rules at ``N_CH`` 1 to 3 with the pins unconstrained; ``make coverage`` and
+``make mutants`` measure the tests; ``make synth`` and ``make pnr`` synthesize
+and lay out both tops on ASAP7 at 300 MHz. The README gives their figures.
+
 Integration
 ===========
 

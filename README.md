@@ -145,7 +145,8 @@ What works on main today.
   a fetch, three takes with ramps, evictions and cuts, a rejected salvo and an unaligned fetch
   match the model on every cycle, through the top-level environment. The bound checkers do not
   run there (see the known issues).
-- `make coverage` (about 13 minutes from nothing on 3 workers): every unit of `snap_select` at
+- `make coverage BLOCKS=snap_select` (24 minutes from nothing on 3 workers, measured beside a CI
+  run): every unit of `snap_select` at
   100 % of its line and branch points (the package at 3 of 5 lines and 1 of 2 branches, the
   other three points waived in `tb/snap_select/coverage_waivers.txt`: two functions evaluated
   only at elaboration, and an arm of `sat_neg` that Verilator counts after its `return`);
@@ -219,10 +220,12 @@ What works on main today.
   specification (`make test`): every standard rate with a ppm offset and jitter, lock time,
   glitches, missing edges, dropouts into holdover and back, a 48 to 44.1 kHz step, clocks out
   of range, enable and reset in every state, a run of over 1,000 periods, a lock edge that
-  falls on a flywheel tick with a word clock below half the free-run rate.
-- Timing at 300 MHz (`make synth`, flat): defaults +2213.8 ps, 1,810 cells, 250 um²; at
+  falls on a flywheel tick with a word clock below half the free-run rate, a spurious edge just
+  after an accepted edge in LOCKED (the close stays at the settled A_int + W).
+- Timing at 300 MHz (`make synth`, flat): defaults +2163.7 ps, 1,811 cells, 249 um²; at
   CLK_FREQ_HZ 600 MHz, NOMINAL_RATE_HZ 192 kHz, PERIOD_W 24, TOLERANCE 127 (the widest
-  datapath) +2133.1 ps, 3,670 cells, 480 um².
+  datapath) +2012.8 ps, 3,311 cells, 443 um². The worst path runs from `enable` into the
+  flywheel's countdown.
 - `make formal`: at 50 MHz against 192 kHz (PERIOD_W 16) with any word clock, enable and reset,
   by k-induction (k = 4) at two sets of counts: no tick while OFF, after reset or after disable,
   only the state table's transitions (ACQUIRE back to its origin only), `locked` and `holdover`
@@ -234,15 +237,15 @@ What works on main today.
   line and branch points but the waived ones (`tb/wclk_lock/coverage_waivers.txt`: 13 points of
   package functions evaluated only at elaboration, the state machine's unreachable `default`
   arm); toggle coverage 98.4 %.
-- `make mutants MUTANT_BLOCKS=wclk_lock` (about 6.5 minutes, two at once): 16 deliberate test
+- `make mutants MUTANT_BLOCKS=wclk_lock` (about 3.5 minutes, two at once): 16 deliberate test
   bugs over every unit (8 control, 8 datapath), 16 killed, all by a bound checker; one first
   survived (a glitch pulse's clear lost) and is killed by the glitch-burst test added for it.
-- Layout at the defaults (`make pnr PNR_RUNS=wclk_lock_default`, same settings as `tdm_port`):
-  1,753 cells (232 flip-flops), setup WNS +2029.5 ps and TNS 0 at WC, hold WNS +37.0 ps and
-  TNS 0 at BC, 612 um² of core at 42 %, 0 DRC and 0 antenna violations after detailed route,
-  clock skew 11.7 / 19.7 ps (setup / hold), 0.161 / 0.254 mW (WC / BC, the flow's default
-  activity), `sample_tick` from its register to the port through one buffer with +2413.8 ps;
-  1.16 GB peak memory, 765 s.
+- Layout at the defaults (`make pnr PNR_RUNS=wclk_lock_default`, same settings as `tdm_port`,
+  three threads): 1,771 cells (232 flip-flops), setup WNS +2138.5 ps and TNS 0 at WC, hold WNS
+  +36.2 ps and TNS 0 at BC, 612 um² of core at 42 %, 0 DRC and 0 antenna violations after
+  detailed route, clock skew 10.4 / 19.9 ps (setup / hold), 0.159 / 0.250 mW (WC / BC, the
+  flow's default activity), `sample_tick` from its register to the port through one buffer
+  with +2412.7 ps; 1.90 GB peak memory, 456 s.
 
 ### Which tests run at which parameter set
 
@@ -283,7 +286,9 @@ with PERIOD_W 17, 192 kHz nominal, TOLERANCE 128, LOSS_COUNT 16, and at 44.1 kHz
 LOCK_COUNT 1, LOSS_COUNT 1, TOLERANCE 1, GLITCH_LEN 16; `test_wclk_params.py` (illegal
 parameters stop elaboration); `test_wclk_timeouts.py` (an acquisition from holdover that times out,
 silences longer than the period counter's range; defaults and 44.1 kHz); `test_wclk_glitch_bursts.py`
-(bursts of glitches one or two samples apart; defaults and GLITCH_LEN 16).
+(bursts of glitches one or two samples apart; defaults and GLITCH_LEN 16); `test_wclk_close.py`
+(a spurious edge 2 to 9 clocks after an accepted edge in LOCKED, with period steps that lower W
+and a next edge one clock past the close; at 50 MHz with GLITCH_LEN 1 and at the defaults).
 
 Every block: `tb/common/test_elab_check.py` runs the elab check on each deliberately faulty
 design of `tests/cases/elab/` (a latch, a combinational loop, undriven nets read and unread,
@@ -316,10 +321,17 @@ One list, a line and a reason each.
   HOLDOVER gap bounds): k-induction at k = 3 and 4 ran past 25 minutes undecided and PDR did not
   converge, so that task is left out; simulation checks those bounds. The proofs also leave out
   `wclk_lock`'s lower gap bound of half a period, `tdm_rx`'s 64-clock spacing of `rx_frame` (it
-  needs the pin-timing assumptions) and the value of each `sdout` bit. One case found by reading
-  while writing the proof is not shown either way: in LOCKED, an edge rejected within three clocks
-  of an accepted one may let the flywheel close at the old period's bound, a clock past the new
-  one.
+  needs the pin-timing assumptions) and the value of each `sdout` bit.
+- `wclk_lock`: at GLITCH_LEN 1 and LOSS_COUNT 1, an accepted edge that lowers W followed two
+  clocks later by a rejected edge that loses lock gives a first HOLDOVER fire one clock late
+  (at the previous W), found by reading and not simulated; the specification's HOLDOVER bound
+  (P_int + 1) admits it. The model leaves the countdown after an edge within three clocks of
+  the reference undefined, so the directed tests of that case (`test_wclk_close.py`) check the
+  design against the specification's guarantees and the checkers, not against the model.
+- `wclk_lock`'s top checker bounds the interval of a lock-edge tick that the rule shortens by
+  P_int + 1 of the earlier tick; if that tick was in LOCKED (a loss, a re-acquisition and a
+  lock edge in one interval) the flywheel's own bound is A_int + W, so the assertion could fire
+  on a legal design there. No test reaches that case.
 - `make coverage` measures no expression, condition or FSM coverage; four of its bins are hit by
   three runs or fewer (named in its report), so a change to those tests can lose them; the
   cover module reads internal signals of take control and crossfade control, so renaming them

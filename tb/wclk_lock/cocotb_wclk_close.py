@@ -19,15 +19,12 @@ model up to that edge, and after it with the specification's guarantees only.
 from __future__ import annotations
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
-from cocotb.utils import get_sim_time
+from cocotb.triggers import RisingEdge
 
 from wclk_env import Observed, WclkBench, compare, params_from_env
 from wclk_model import (
     AVG_SHIFT,
     FRAC_W,
-    OUTPUTS,
-    PULSES,
     TOL_SHIFT,
     WINDOW_MARGIN,
     ModelUndefined,
@@ -35,7 +32,7 @@ from wclk_model import (
     Stimulus,
     WclkModel,
 )
-from wclk_stimulus import CLK_PERIOD_PS, sample_edge, start_scenario
+from wclk_stimulus import sample_edge, start_scenario
 
 PARAMS = params_from_env()
 GLITCH = PARAMS.glitch_len
@@ -86,48 +83,21 @@ class CloseBench(WclkBench):
     async def run_partial(self, scenario, model_end: int, name: str) -> tuple:
         if not self.started:
             await self.start()
-        dut = self.dut
         stimulus = scenario.stimulus()
         prefix = Stimulus(
             stimulus.toggles_ps, stimulus.clk_period_ps, model_end, stimulus.initial_level, stimulus.controls
         )
         trace = WclkModel(self.params).run(prefix)
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        dut.enable.value = 0
-        dut.cfg_falling_edge.value = 0
-        dut.wclk.value = stimulus.initial_level
-        await RisingEdge(dut.clk)
-        self.t0 = round(get_sim_time("ps"))
-        tasks = [
-            cocotb.start_soon(self._drive_wclk(stimulus.toggles_ps, stimulus.initial_level)),
-            cocotb.start_soon(self._drive_controls(stimulus.controls)),
-        ]
         observed = Observed()
-        await Timer(CLK_PERIOD_PS // 4, unit="ps")
-        for signal in OUTPUTS:
-            observed.outputs[signal] = [(0, int(getattr(dut, signal).value))]
-        tasks.append(cocotb.start_soon(self._watch_state(observed.outputs)))
-        pulse_changes = {}
-        for signal in PULSES:
-            pulse_changes[signal] = [(0, int(getattr(dut, signal).value))]
-            tasks.append(cocotb.start_soon(self._watch(signal, pulse_changes[signal])))
-        tasks.append(cocotb.start_soon(self._record_ticks(observed)))
-        await Timer(stimulus.end * CLK_PERIOD_PS - 3 * CLK_PERIOD_PS // 4, unit="ps")
-        for task in tasks:
-            task.cancel()
-        for signal, changes in pulse_changes.items():
-            observed.pulses[signal] = [cycle for cycle, value in changes if value and cycle > 0]
-            observed.pulse_widths[signal] = [
-                later[0] - cycle for (cycle, value), later in zip(changes, changes[1:]) if value and cycle > 0
-            ]
+        play_errors: list[str] = []
+        await self.play(stimulus, observed, self._record_ticks(observed), play_errors)
         before = Observed(
             ticks=[tick for tick in observed.ticks if tick < model_end],
             outputs={key: [c for c in values if c[0] < model_end] for key, values in observed.outputs.items()},
             pulses={key: [c for c in values if c < model_end] for key, values in observed.pulses.items()},
             pulse_widths=observed.pulse_widths,
         )
-        errors = compare(trace, before, model_end)
+        errors = play_errors + compare(trace, before, model_end)
         expected_ticks = [tick for tick in trace.ticks if tick < model_end]
         if before.ticks != expected_ticks:
             wrong = sorted(set(before.ticks) ^ set(expected_ticks))

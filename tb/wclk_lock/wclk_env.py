@@ -88,44 +88,11 @@ class WclkBench:
         and of the error pulses, compared at the end."""
         if not self.started:
             await self.start()
-        dut = self.dut
         stimulus = scenario.stimulus()
         trace = WclkModel(self.params).run(stimulus)
-        # Mid-cycle: reset, enable low, the pin's initial level; the next edge is edge 0.
-        await FallingEdge(dut.clk)
-        dut.rst_n.value = 0
-        dut.enable.value = 0
-        dut.cfg_falling_edge.value = 0
-        dut.wclk.value = stimulus.initial_level
-        await RisingEdge(dut.clk)
-        self.t0 = round(get_sim_time("ps"))
-        tasks = [
-            cocotb.start_soon(self._drive_wclk(stimulus.toggles_ps, stimulus.initial_level)),
-            cocotb.start_soon(self._drive_controls(stimulus.controls)),
-        ]
         observed = Observed()
         errors: list[str] = []
-        # Outputs change only at clock edges: start watching a quarter cycle after edge 0.
-        await Timer(CLK_PERIOD_PS // 4, unit="ps")
-        for signal in OUTPUTS:
-            observed.outputs[signal] = [(0, int(getattr(dut, signal).value))]
-        tasks.append(cocotb.start_soon(self._watch_state(observed.outputs)))
-        pulse_changes = {}
-        for signal in PULSES:
-            pulse_changes[signal] = [(0, int(getattr(dut, signal).value))]
-            tasks.append(cocotb.start_soon(self._watch(signal, pulse_changes[signal])))
-        if int(dut.sample_tick.value):
-            errors.append("sample_tick high in cycle 0, under reset")
-        tasks.append(cocotb.start_soon(self._watch_ticks(trace, observed, errors)))
-        # Up to the middle of the last cycle, away from edge `end`.
-        await Timer(stimulus.end * CLK_PERIOD_PS - 3 * CLK_PERIOD_PS // 4, unit="ps")
-        for task in tasks:
-            task.cancel()
-        for signal, changes in pulse_changes.items():
-            observed.pulses[signal] = [cycle for cycle, value in changes if value and cycle > 0]
-            observed.pulse_widths[signal] = [
-                later[0] - cycle for (cycle, value), later in zip(changes, changes[1:]) if value and cycle > 0
-            ]
+        await self.play(stimulus, observed, self._watch_ticks(trace, observed, errors), errors)
         errors += compare(trace, observed, stimulus.end)
         label = f"{name}: " if name else ""
         if errors:
@@ -144,6 +111,45 @@ class WclkBench:
             {k: len(v) for k, v in trace.pulses.items() if v},
         )
         return trace, observed
+
+    async def play(self, stimulus, observed: Observed, tick_watcher, errors: list[str]) -> None:
+        """Reset the design, play the stimulus to its end and record its outputs, error
+        pulses and (through tick_watcher, a coroutine that watches sample_tick) its ticks into
+        observed; the run's own findings go to errors."""
+        dut = self.dut
+        # Mid-cycle: reset, enable low, the pin's initial level; the next edge is edge 0.
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        dut.enable.value = 0
+        dut.cfg_falling_edge.value = 0
+        dut.wclk.value = stimulus.initial_level
+        await RisingEdge(dut.clk)
+        self.t0 = round(get_sim_time("ps"))
+        tasks = [
+            cocotb.start_soon(self._drive_wclk(stimulus.toggles_ps, stimulus.initial_level)),
+            cocotb.start_soon(self._drive_controls(stimulus.controls)),
+        ]
+        # Outputs change only at clock edges: start watching a quarter cycle after edge 0.
+        await Timer(CLK_PERIOD_PS // 4, unit="ps")
+        for signal in OUTPUTS:
+            observed.outputs[signal] = [(0, int(getattr(dut, signal).value))]
+        tasks.append(cocotb.start_soon(self._watch_state(observed.outputs)))
+        pulse_changes = {}
+        for signal in PULSES:
+            pulse_changes[signal] = [(0, int(getattr(dut, signal).value))]
+            tasks.append(cocotb.start_soon(self._watch(signal, pulse_changes[signal])))
+        if int(dut.sample_tick.value):
+            errors.append("sample_tick high in cycle 0, under reset")
+        tasks.append(cocotb.start_soon(tick_watcher))
+        # Up to the middle of the last cycle, away from edge `end`.
+        await Timer(stimulus.end * CLK_PERIOD_PS - 3 * CLK_PERIOD_PS // 4, unit="ps")
+        for task in tasks:
+            task.cancel()
+        for signal, changes in pulse_changes.items():
+            observed.pulses[signal] = [cycle for cycle, value in changes if value and cycle > 0]
+            observed.pulse_widths[signal] = [
+                later[0] - cycle for (cycle, value), later in zip(changes, changes[1:]) if value and cycle > 0
+            ]
 
     async def _drive_wclk(self, toggles_ps, level: int) -> None:
         now = 0

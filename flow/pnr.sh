@@ -23,38 +23,12 @@ resume=${PNR_RESUME:-0}
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
-# Each run: its name, its block (the design config flow/<block>/pnr.mk), its
-# top module and VERILOG_TOP_PARAMS (a Tcl list of parameter and value);
-# parameters not named keep their defaults. snap_select_two keeps every
-# default but the number of outputs: two mix channels of the full datapath,
-# about 11,000 cells. snap_select_small: about 5,000 cells. The tops of
-# tdm_port and wclk_lock: about 2,000 cells each.
+# The runs: flow/runs.sh gives each one's block (the design config
+# flow/<block>/pnr.mk), top and parameters. The tops of tdm_port and wclk_lock
+# are about 2,000 cells each.
+source "$flow_root/runs.sh"
 all_runs=(snap_select_default snap_select_two snap_select_small tdm_rx_default tdm_tx_default
   wclk_lock_default)
-declare -A run_block=(
-  [snap_select_default]=snap_select
-  [snap_select_two]=snap_select
-  [snap_select_small]=snap_select
-  [tdm_rx_default]=tdm_port
-  [tdm_tx_default]=tdm_port
-  [wclk_lock_default]=wclk_lock
-)
-declare -A run_top=(
-  [snap_select_default]=snap_select
-  [snap_select_two]=snap_select
-  [snap_select_small]=snap_select
-  [tdm_rx_default]=tdm_rx
-  [tdm_tx_default]=tdm_tx
-  [wclk_lock_default]=wclk_lock
-)
-declare -A top_params=(
-  [snap_select_default]=""
-  [snap_select_two]="N_OUTPUTS 2"
-  [snap_select_small]="N_OUTPUTS 2 N_INPUTS 2 SAMPLE_W 16 XFADE_LEN 4"
-  [tdm_rx_default]=""
-  [tdm_tx_default]=""
-  [wclk_lock_default]=""
-)
 # The net whose buffer tree pnr_report.tcl traces in each block (its
 # PNR_FANOUT; the report says which): snap_select's sample_tick input, which
 # enables every mix channel and crossfade control; in tdm_port the widest net
@@ -68,7 +42,7 @@ declare -A block_fanout=(
 )
 runs=("${@:-snap_select_default}")
 for run in "${runs[@]}"; do
-  if [[ -z ${top_params[$run]+set} ]]; then
+  if ! run_listed "$run" "${all_runs[@]}"; then
     echo "pnr: no run named $run (runs: ${all_runs[*]})"
     exit 1
   fi

@@ -15,41 +15,11 @@ work_home=$(realpath -m "${SYNTH_WORK_HOME:-$repo/build/synth}")
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
-# Each run: its name, its block (flow/<block>/config.mk), its top module and
-# VERILOG_TOP_PARAMS (a Tcl list of parameter and value); parameters not named
-# keep their defaults.
+# The runs: flow/runs.sh gives each one's block (flow/<block>/config.mk), top and
+# parameters.
+source "$flow_root/runs.sh"
 all_runs=(snap_select_default snap_select_w32_l256 tdm_rx_default tdm_rx_wide tdm_tx_default
   tdm_tx_wide wclk_lock_default wclk_lock_wide)
-declare -A run_block=(
-  [snap_select_default]=snap_select
-  [snap_select_w32_l256]=snap_select
-  [tdm_rx_default]=tdm_port
-  [tdm_rx_wide]=tdm_port
-  [tdm_tx_default]=tdm_port
-  [tdm_tx_wide]=tdm_port
-  [wclk_lock_default]=wclk_lock
-  [wclk_lock_wide]=wclk_lock
-)
-declare -A run_top=(
-  [snap_select_default]=snap_select
-  [snap_select_w32_l256]=snap_select
-  [tdm_rx_default]=tdm_rx
-  [tdm_rx_wide]=tdm_rx
-  [tdm_tx_default]=tdm_tx
-  [tdm_tx_wide]=tdm_tx
-  [wclk_lock_default]=wclk_lock
-  [wclk_lock_wide]=wclk_lock
-)
-declare -A top_params=(
-  [snap_select_default]=""
-  [snap_select_w32_l256]="SAMPLE_W 32 XFADE_LEN 256"
-  [tdm_rx_default]=""
-  [tdm_rx_wide]="N_CH 32 SAMPLE_W 32"
-  [tdm_tx_default]=""
-  [tdm_tx_wide]="N_CH 32 SAMPLE_W 32"
-  [wclk_lock_default]=""
-  [wclk_lock_wide]="CLK_FREQ_HZ 600000000 NOMINAL_RATE_HZ 192000 PERIOD_W 24 TOLERANCE 127"
-)
 # Figures that every timing report of a top must give besides the overall
 # worst slack, one line each (sta_report.tcl defines them).
 declare -A top_sections=(
@@ -57,7 +27,7 @@ declare -A top_sections=(
 )
 variants=("${@:-${all_runs[@]}}")
 for variant in "${variants[@]}"; do
-  if [[ -z ${run_block[$variant]:-} ]]; then
+  if ! run_listed "$variant" "${all_runs[@]}"; then
     echo "synth: no run named $variant (runs: ${all_runs[*]})"
     exit 1
   fi

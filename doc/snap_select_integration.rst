@@ -31,8 +31,9 @@ Clock, reset and samples
 
 * One clock, ``clk``, for audio and AXI, at 300 MHz on ASAP7. ``make synth``
   synthesizes the block and times its setup paths at the slow corner before
-  placement; ``make pnr`` lays it out (setup at the slow corner, hold at the
-  fast corner, input and output delays of 20 % of the period); the README
+  placement; ``make pnr`` lays it out (setup repaired at the slow corner and
+  hold at the fast corner, both timed at both corners, input and output
+  delays of 20 % of the period); the README
   gives the figures. ``sample_tick`` enables every R1 register and crossfade
   control (about 2,300 flip-flops at the defaults): the layout buffers it in
   a tree of 7 levels with over 2 ns of slack, so drive it from a register.
@@ -117,8 +118,10 @@ Fetch and take
    first changed sample appears with the next tick's ``out_tick``.
 
 Against a zero-wait memory, a 16-output salvo on a 32-bit bus is read as four
-beats in one burst and ``fetch_done`` is raised 7 clocks after the clock that
-samples ``fetch`` (the specification's limit is 20; ``make test`` measures it).
+beats in one burst and ``fetch_done`` is raised within 7 clocks of the clock
+that samples ``fetch`` (6 when the memory gives the first beat in the cycle
+after the AR handshake). The specification's limit is 20; ``make test``
+measures it.
 
 ::
 

@@ -534,8 +534,10 @@ A loss is declared once per absence; the next BCLK edge re-arms the count.
 
 4096 clocks is longer than three phases of the slowest common format (1172
 clocks, above) and shorter than a 48 kHz sample period (6250 clocks): a lost
-port goes silent within 13.65 us, before a downstream block has read the same
-stuck sample twice at 48 kHz.
+port goes silent 4096 clocks (13.65 us) after its last BCLK edge, up to a
+frame period plus 4096 clocks after its last complete frame, so a reader at
+the frame rate may read the last complete frame once more before the silence
+frame.
 
 Receiver
 ========

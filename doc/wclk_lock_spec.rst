@@ -114,8 +114,10 @@ Why the defaults:
 * ``LOCK_COUNT`` = 8: lock 9 periods after the first edge (188 us at 48 kHz),
   long enough that a clock which is being switched or is settling shows it.
 * ``LOSS_COUNT`` = 2: a single missing or spurious edge leaves the block
-  locked; a clock that has stopped is given up 2 periods after its last edge;
-  a clock that changed its rate or phase is given up within two periods.
+  locked; a clock that has stopped is given up at its second window close,
+  2 periods and ``W`` clocks after its last edge; a clock that changed its
+  rate or phase is given up within three periods and 2 ``W`` (two periods
+  at twice the rate).
 
 Fixed values of the package (``wclk_lock_pkg``):
 
@@ -456,7 +458,12 @@ period, or one missing edge, costs one bad event and the lock stays; a
 second one before the next undisturbed period loses it; a stopped clock is
 lost at its second window close; a word clock switched to twice its rate
 (every second edge out of window) is lost within two periods, one switched
-to half its rate (every second window empty) within three.
+to half its rate (every second window empty) within three periods and
+``W``. A new period just over twice the old one, up to 2 ``A_int`` + ``W``,
+is lost later: its first edge falls in the second window and is accepted,
+but its period was disturbed, so ``bad`` stays at one and the next window
+close, 3 ``A_int`` + 2 ``W`` after the last edge at the old rate, loses the
+lock.
 
 Tick generation
 ===============
@@ -650,9 +657,10 @@ Status
   ``P`` is ``A`` one clock late, so ``period`` is the average two clocks
   late.
 * ``err_glitch`` is the filter's glitch pulse one clock later, while
-  enabled. ``err_window``, ``err_range`` and ``err_missing`` are high in the
-  cycle after the cycle of their cause. None of them is ever high in two
-  consecutive cycles.
+  enabled (a glitch of cycle n shows in cycle n + 1 when, in cycle n,
+  ``enable`` is high and the state is not OFF). ``err_window``, ``err_range``
+  and ``err_missing`` are high in the cycle after the cycle of their cause.
+  None of them is ever high in two consecutive cycles.
 
 Rate classifier
 ===============

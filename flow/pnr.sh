@@ -162,7 +162,7 @@ for run in "${runs[@]}"; do
   fi
 done
 
-echo "=== pnr summary (ASAP7, WC setup, BC hold, 3333 ps)"
+echo "=== pnr summary (ASAP7, setup and hold at WC and BC, 3333 ps)"
 printf '%s\n' "${summary[@]}"
 if ((status != 0)); then
   echo "pnr: FAILED"

@@ -2,7 +2,7 @@
 # reports and the routed block with its extracted parasitics, and prints one
 # line per figure, the block's high-fanout net (PNR_FANOUT) included. Exits 1,
 # after "pnr: FAILED", on a missing report, an unparsed figure, negative setup
-# slack at WC, a hold violation at BC, a DRC error or a latch.
+# or hold slack (WNS or TNS) at either corner, a DRC error or a latch.
 
 set results_dir $::env(PNR_RESULTS_DIR)
 set reports_dir $::env(PNR_REPORTS_DIR)
@@ -99,32 +99,43 @@ if { [sta::unit_scale_abbrev_suffix time] ne "ps" } {
 }
 
 # ---------------------------------------------------------------------------
-# Timing: setup at the slow corner, hold at the fast one.
+# Timing: setup and hold at both corners. Setup is repaired at the slow
+# corner and hold at the fast one, but sign-off asks for neither negative
+# setup nor negative hold slack at either corner.
 # ---------------------------------------------------------------------------
-set setup_wns [worst_slack -max -corner WC]
-set setup_tns [total_negative_slack -max -corner WC]
-set hold_wns [worst_slack -min -corner BC]
-set hold_tns [total_negative_slack -min -corner BC]
-# For the record only: hold at the slow corner and setup at the fast one.
-set hold_wns_wc [worst_slack -min -corner WC]
-set setup_wns_bc [worst_slack -max -corner BC]
-
-foreach value [list $setup_wns $setup_tns $hold_wns $hold_tns] {
-  if { ![is_number $value] } {
-    fail "timing figure not a number: $value"
+set timing_checks [list]
+set no_path_slack 1e20
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    set wns [worst_slack -$delay -corner $corner]
+    set tns [total_negative_slack -$delay -corner $corner]
+    if { ![is_number $wns] || ![is_number $tns] } {
+      fail "$check timing figure at $corner not a number: WNS $wns, TNS $tns"
+      continue
+    }
+    # With no path to time, OpenSTA gives a slack of 1e30 s: a corner left
+    # untimed (no clock, a false path over everything) is not a pass.
+    if { abs($wns) >= $no_path_slack
+      || [llength [find_timing_paths -path_delay $delay -corner $corner]] == 0 } {
+      fail "no $check path timed at $corner (WNS $wns)"
+      continue
+    }
+    set ${check}_wns_[string tolower $corner] $wns
+    lappend timing_checks $check $corner $wns $tns
+    figure "$check WNS at $corner" [format "%.1f ps (worst slack)" $wns]
+    figure "$check TNS at $corner" [format "%.1f ps" $tns]
+    if { $wns < 0 || $tns < 0 } {
+      fail [format "negative %s slack at %s: WNS %.2f ps, TNS %.2f ps" $check $corner $wns $tns]
+    }
   }
 }
-figure "setup WNS at WC" [format "%.1f ps (worst slack)" $setup_wns]
-figure "setup TNS at WC" [format "%.1f ps" $setup_tns]
-figure "hold WNS at BC" [format "%.1f ps (worst slack)" $hold_wns]
-figure "hold TNS at BC" [format "%.1f ps" $hold_tns]
-figure "also: hold WNS at WC, setup WNS at BC" \
-  [format "%.1f ps, %.1f ps" $hold_wns_wc $setup_wns_bc]
 
-puts "=== worst setup path at WC"
-report_checks -path_delay max -corner WC -format full_clock_expanded -digits 1
-puts "=== worst hold path at BC"
-report_checks -path_delay min -corner BC -format full_clock_expanded -digits 1
+foreach corner {WC BC} {
+  foreach {check delay} {setup max hold min} {
+    puts "=== worst $check path at $corner"
+    report_checks -path_delay $delay -corner $corner -format full_clock_expanded -digits 1
+  }
+}
 
 # The flow's final report times both corners at once; its worst setup and
 # hold slack must be those found here, or the block was not read as the flow
@@ -134,9 +145,11 @@ set flow_setup_ws [metric $final_metrics finish__timing__setup__ws]
 set flow_hold_ws [metric $final_metrics finish__timing__hold__ws]
 if { ![is_number $flow_setup_ws] || ![is_number $flow_hold_ws] } {
   fail "no worst setup or hold slack in $log_dir/6_report.json"
+} elseif { [llength $timing_checks] != 16 } {
+  fail "not every corner was timed, so the flow's worst slack was not compared"
 } else {
-  set own_setup_ws [expr { min($setup_wns, $setup_wns_bc) }]
-  set own_hold_ws [expr { min($hold_wns, $hold_wns_wc) }]
+  set own_setup_ws [expr { min($setup_wns_wc, $setup_wns_bc) }]
+  set own_hold_ws [expr { min($hold_wns_wc, $hold_wns_bc) }]
   if { abs($flow_setup_ws - $own_setup_ws) > 1.0 || abs($flow_hold_ws - $own_hold_ws) > 1.0 } {
     fail [format "the flow's worst slack (setup %.1f ps, hold %.1f ps) differs from this one's\
       (setup %.1f ps, hold %.1f ps)" $flow_setup_ws $flow_hold_ws $own_setup_ws $own_hold_ws]
@@ -493,11 +506,6 @@ if { $fanout_choice eq "none" } {
 # ---------------------------------------------------------------------------
 # Verdict.
 # ---------------------------------------------------------------------------
-if { [is_number $setup_wns] && $setup_wns < 0 } {
-  fail [format "negative setup slack at WC: %.1f ps" $setup_wns]
-}
-if { [is_number $hold_wns] && ($hold_wns < 0 || $hold_tns < 0) } {
-  fail [format "hold violation at BC: %.1f ps" $hold_wns]
-}
+# The timing verdict is given with the figures above.
 
 finish

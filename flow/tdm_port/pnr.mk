@@ -1,8 +1,9 @@
 # OpenROAD flow scripts layout of one tdm_port top (tdm_rx or tdm_tx, chosen
 # by the caller's DESIGN_NAME) on ASAP7 at 300 MHz: the synthesis of
 # config.mk, then floorplan through detailed route and the final report, with
-# setup repaired and timed at the slow corner (WC) and hold at the fast corner
-# (BC). The clock and I/O delays are those of constraint.sdc.
+# setup repaired at the slow corner (WC) and hold at the fast corner (BC), and
+# both timed at both corners. The clock and I/O delays are those of
+# constraint.sdc.
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Floorplan. Synthesis gives 307 um^2 of cells for tdm_rx and 352 um^2 for

@@ -1,7 +1,8 @@
 # OpenROAD flow scripts layout of wclk_lock on ASAP7 at 300 MHz: the
 # synthesis of config.mk, then floorplan through detailed route and the final
-# report, with setup repaired and timed at the slow corner (WC) and hold at
-# the fast corner (BC). The clock and I/O delays are those of constraint.sdc.
+# report, with setup repaired at the slow corner (WC) and hold at the fast
+# corner (BC), and both timed at both corners. The clock and I/O delays are
+# those of constraint.sdc.
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Floorplan. Synthesis gives 250 um^2 of cells at the defaults, a third of it

@@ -45,7 +45,7 @@ pytest and pytest-xdist.
 | `make test` | **the test command**: every unit and top-level cocotb test of every block on Verilator, with assertions on and random initial state, in parallel (`JOBS=auto`); JUnit results in `build/test-results.xml` |
 | `make elab` | Yosys reads every top through slang at the same parameter sets (`flow/elab_check.sh`) and fails on any latch, combinational loop, undriven net (read or not), multiply driven or tristate net, or asynchronous set, reset or load; `make test` runs the check on a deliberately faulty design of each kind (`tb/common/test_elab_check.py`) |
 | `make synth` | synthesis for ASAP7 and static timing at the slow corner of every top at two parameter sets (`SYNTH_RUNS=...` picks some); not part of CI |
-| `make pnr` | layout of `snap_select` with the OpenROAD flow scripts on ASAP7 (floorplan to detailed route, setup at WC, hold at BC), checked by `flow/pnr_report.tcl`; `PNR_RUNS=...` picks the parameter set; not part of CI |
+| `make pnr` | layout of `snap_select` with the OpenROAD flow scripts on ASAP7 (floorplan to detailed route, setup repaired at WC and hold at BC), checked by `flow/pnr_report.tcl` for negative setup or hold slack at both corners; `PNR_RUNS=...` picks the parameter set; not part of CI |
 | `make formal` | SymbiYosys proofs of every block's `tb/<block>/formal/` folder: `snap_select`'s take control, fetch unit and crossfade control, `tdm_rx`'s and `tdm_tx`'s output and framing rules, `wclk_lock`'s state, status and error rules and its free-run tick timing; not part of CI |
 | `make gls` | `snap_select`'s synthesized netlist at the defaults in Icarus with the ASAP7 cell models, from unknown values, against the model; not part of CI |
 | `make coverage` | each block's whole suite with Verilator's line, branch and toggle coverage, merged per block, a report per unit with every point not hit (target 95 % of line and branch points per unit, waivers with reasons in `tb/<block>/coverage_waivers.txt`), and the cover bins of `rtl/snap_select/snap_select_cover.sv`; `BLOCKS=...` picks blocks; not part of CI |

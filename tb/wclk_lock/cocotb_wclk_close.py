@@ -21,7 +21,7 @@ from __future__ import annotations
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from wclk_env import Observed, WclkBench, compare, params_from_env
+from wclk_env import Observed, WclkBench, check, compare, params_from_env, state_at
 from wclk_model import (
     AVG_SHIFT,
     FRAC_W,
@@ -71,11 +71,6 @@ def seen(edge_ps: int) -> int:
     return int(sample_edge([edge_ps])[0]) + GLITCH + 1
 
 
-def check(condition: bool, message: str) -> None:
-    if not condition:
-        raise AssertionError(message)
-
-
 class CloseBench(WclkBench):
     """WclkBench with a run compared with the model only up to a cycle, for the stimuli that
     the model leaves undefined after it; the design runs the whole stimulus."""
@@ -116,15 +111,6 @@ class CloseBench(WclkBench):
             cycle = self.cycle_now()
             self._read_status(observed.outputs, cycle, ("period", "rate"))
             observed.ticks.append(cycle)
-
-
-def state_at(observed: Observed, cycle: int) -> int:
-    value = 0
-    for changed, state in observed.outputs["lock_state"]:
-        if changed > cycle:
-            break
-        value = state
-    return value
 
 
 async def spurious_after_step(dut, name: str, offset: int, step: int, base: int, after: str) -> None:

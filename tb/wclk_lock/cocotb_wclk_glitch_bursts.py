@@ -7,7 +7,7 @@ from __future__ import annotations
 
 import cocotb
 
-from wclk_env import WclkBench, params_from_env
+from wclk_env import WclkBench, check, params_from_env
 from wclk_stimulus import sample_edge, start_scenario, to_ps
 
 # The parameter set the runner built (WCLK_LOCK_PARAMS).
@@ -15,11 +15,6 @@ PARAMS = params_from_env()
 # Clocks between the end of a short run at the pin and its err_glitch pulse: the
 # synchronizer's second flop, the filter's registered glitch pulse and the registered output.
 GLITCH_DELAY = 3
-
-
-def check(condition: bool, message: str) -> None:
-    if not condition:
-        raise AssertionError(message)
 
 
 @cocotb.test()

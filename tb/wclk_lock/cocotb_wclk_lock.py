@@ -11,7 +11,7 @@ import zlib
 import cocotb
 import numpy as np
 
-from wclk_env import WclkBench, params_from_env
+from wclk_env import WclkBench, check, params_from_env, state_at, ticks_between
 from wclk_model import (
     FRAC_W,
     MIN_PERIOD,
@@ -65,24 +65,6 @@ def cycle_of(ps) -> int:
 
 def change_cycles(changes: list, value: int) -> list[int]:
     return [cycle for cycle, v in changes if v == value]
-
-
-def state_at(observed, cycle: int) -> int:
-    value = 0
-    for c, v in observed.outputs["lock_state"]:
-        if c > cycle:
-            break
-        value = v
-    return value
-
-
-def ticks_between(observed, first: int, last: int) -> list[int]:
-    return [t for t in observed.ticks if first <= t <= last]
-
-
-def check(condition: bool, message: str) -> None:
-    if not condition:
-        raise AssertionError(message)
 
 
 def check_lock(observed, edges_ps, first_index: int = 0, params: Params = PARAMS) -> int:

@@ -11,7 +11,7 @@ import zlib
 import cocotb
 import numpy as np
 
-from wclk_env import WclkBench, params_from_env
+from wclk_env import WclkBench, check, params_from_env
 from wclk_model import FRAC_W, State
 from wclk_stimulus import CLK_PERIOD_PS, sample_edge, start_scenario
 
@@ -28,11 +28,6 @@ def rng_for(name: str) -> np.random.Generator:
 def seen(edges_ps) -> np.ndarray:
     """The cycle in which the glitch filter shows an edge: p + GLITCH_LEN + 1."""
     return sample_edge(edges_ps) + PARAMS.glitch_len + 1
-
-
-def check(condition: bool, message: str) -> None:
-    if not condition:
-        raise AssertionError(message)
 
 
 def state_changes(observed) -> list[tuple[int, int]]:

@@ -53,6 +53,27 @@ class Observed:
     pulse_widths: dict[str, list[int]] = field(default_factory=dict)
 
 
+def check(condition: bool, message: str) -> None:
+    """A test's own check: fails the cocotb test with message."""
+    if not condition:
+        raise AssertionError(message)
+
+
+def state_at(observed: Observed, cycle: int) -> int:
+    """lock_state in a cycle, from the recorded changes."""
+    value = 0
+    for changed, state in observed.outputs["lock_state"]:
+        if changed > cycle:
+            break
+        value = state
+    return value
+
+
+def ticks_between(observed: Observed, first: int, last: int) -> list[int]:
+    """The ticks from cycle first through cycle last."""
+    return [tick for tick in observed.ticks if first <= tick <= last]
+
+
 class WclkBench:
     """Runs scenarios on the design and compares them with the model."""
 

@@ -92,7 +92,9 @@ module wl_period_meas_checker #(
       seeded_once |-> avg_int >= MIN_PERIOD && avg_int <= MAX_PERIOD)
     else $error("A_int %0d out of range after a seed", avg_int);
 
-  // W and A_int >> 1 follow A one clock later, the bounds two.
+  // W and A_int >> 1 follow A one clock later, the bounds two. W, A_int + W and 2 W fit their
+  // registers for any A. A_int - W is not negative for a seeded average (A_int >= MIN_PERIOD);
+  // one not seeded since reset holds any value, below W too, where the lower bound has none.
   a_half_width: assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && avg == $past(avg) |-> 64'(half_width) == expected_w
           && 64'(half_period) == avg_int >> 1)
@@ -100,8 +102,8 @@ module wl_period_meas_checker #(
 
   a_bounds: assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && $past(rst_n, 2) && avg == $past(avg) && avg == $past(avg, 2)
-          |-> 64'(win_lo) == avg_int - expected_w && 64'(win_hi) == avg_int + expected_w
-          && 64'(two_w) == 2 * expected_w)
+          |-> (64'(win_lo) == avg_int - expected_w || (!seeded_once && avg_int < expected_w))
+          && 64'(win_hi) == avg_int + expected_w && 64'(two_w) == 2 * expected_w)
     else $error("window %0d .. %0d, 2 W %0d for A_int %0d, W %0d", win_lo, win_hi, two_w,
                 avg_int, expected_w);
   // verilog_format: on

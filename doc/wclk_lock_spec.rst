@@ -761,7 +761,10 @@ assert:
   least half of ``P_int`` (the smaller of the tick generator's period in the
   later tick's cycle and in the cycle before it); the first tick after enabling ``NOM_INT`` clocks after the enabling
   edge unless a lock edge comes earlier; no gap longer than the bound of
-  *Guarantees* while enabled;
+  *Guarantees* while enabled; a lock edge's tick that shortens an interval at
+  most the flywheel's own interval (``A_int + W`` of the reference when the
+  earlier tick followed an accepted edge or the lock edge, ``P_int + 1`` when
+  it was a fire);
   ``locked`` and ``holdover`` agree with ``lock_state`` (``holdover`` in
   ACQUIRE only when it came from HOLDOVER); ``period`` 0 and ``rate``
   ``RATE_NONE`` when neither was set in the cycle before; ``rate`` legal;
@@ -776,8 +779,10 @@ assert:
   otherwise counts up and saturates; ``seed`` and ``update`` only with
   ``in_range`` and never together; ``S`` changes only at a seed or an update
   and then by the formulas above; ``W`` and the bounds follow ``A`` by the
-  formulas within two clocks; ``A_int`` within ``MIN_PERIOD .. MAX_PERIOD``
-  after a seed.
+  formulas within two clocks (the lower bound ``A_int - W`` wherever it is not
+  negative, so always once the average has been seeded: an average not yet
+  loaded since reset may hold any value); ``A_int`` within
+  ``MIN_PERIOD .. MAX_PERIOD`` after a seed.
 * ``wl_lock_fsm_checker``: only the transitions of the table; ``good`` below
   ``LOCK_COUNT`` and ``bad`` below ``LOSS_COUNT``; ``accept`` only in LOCKED
   with an edge and ``window_open``; ``lock`` only in ACQUIRE with an
@@ -888,7 +893,11 @@ The 600 MHz set also runs a lock edge that falls on a flywheel fire with an
 acquisition from HOLDOVER that times out and silences longer than the period
 counter's range, bursts of glitches one or two samples apart, and a spurious
 edge 2 to 9 clocks after an accepted edge in LOCKED with period steps that
-lower W (the close of the disturbed period at the settled ``A_int + W``).
+lower W (the close of the disturbed period at the settled ``A_int + W``), a
+loss, a re-acquisition and a lock edge within one flywheel interval (the
+tick before the lock edge made in LOCKED), and a start from the average,
+flywheel and window registers that reset leaves alone, deposited before
+reset at 0, 1, an average below 2 clocks or all ones.
 Not simulated: ``PERIOD_W`` 24 (``make lint`` and ``make elab`` only).
 ``make formal`` proves the state, status and error rules with any word clock
 and the free-run tick timing with none; ``make coverage`` and ``make mutants``

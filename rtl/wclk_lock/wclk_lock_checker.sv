@@ -62,10 +62,12 @@ module wclk_lock_checker #(
   int unsigned spec_win_hi;
   int unsigned ref_win_hi_q;
   int unsigned ref_win_hi;
-  // The interval since the last tick while enabled: the flywheel's P_int + 1 from the
-  // earlier tick, the bound from the earlier tick (that, or A_int + W of the reference in
-  // force when the earlier tick was in LOCKED), and a lock edge in it (its tick skipped) with
-  // that edge's A_int >> 1; the lock edge was in the cycle before.
+  // The interval since the last tick while enabled: the flywheel's own interval from the
+  // earlier tick (A_int + W of the reference when that tick followed an accepted edge or the
+  // lock edge, which re-phase the flywheel to the window close; P_int + 1 when it followed a
+  // fire, a step), the bound from the earlier tick (P_int + 1, or A_int + W of the reference
+  // in force when the earlier tick was in LOCKED), and a lock edge in it (its tick skipped)
+  // with that edge's A_int >> 1; the lock edge was in the cycle before.
   logic in_interval;
   int unsigned fly_limit;
   int unsigned start_limit;
@@ -148,7 +150,7 @@ module wclk_lock_checker #(
         lock_in <= 1'b0;
       end else if (sample_tick) begin
         in_interval <= 1'b1;
-        fly_limit <= p_int + 1;
+        fly_limit <= ref_decided ? ref_win_hi : p_int + 1;
         start_limit <= (lock_state == LOCKED) ? ref_win_hi : p_int + 1;
         lock_in <= lock_edge;
         lock_half <= 32'(half_period);

@@ -220,7 +220,10 @@ What works on main today.
   glitches, missing edges, dropouts into holdover and back, a 48 to 44.1 kHz step, clocks out
   of range, enable and reset in every state, a run of over 1,000 periods, a lock edge that
   falls on a flywheel tick with a word clock below half the free-run rate, a spurious edge just
-  after an accepted edge in LOCKED (the close stays at the settled A_int + W).
+  after an accepted edge in LOCKED (the close stays at the settled A_int + W), a loss, a
+  re-acquisition and a lock edge within one flywheel interval, and a start from unreset
+  average, flywheel and window registers deposited at extreme values (an average below 2
+  clocks among them).
 - Timing at 300 MHz (`make synth`, flat): defaults +2163.7 ps, 1,811 cells, 249 um²; at
   CLK_FREQ_HZ 600 MHz, NOMINAL_RATE_HZ 192 kHz, PERIOD_W 24, TOLERANCE 127 (the widest
   datapath) +2012.8 ps, 3,311 cells, 443 um². The worst path runs from `enable` into the
@@ -287,7 +290,14 @@ parameters stop elaboration); `test_wclk_timeouts.py` (an acquisition from holdo
 silences longer than the period counter's range; defaults and 44.1 kHz); `test_wclk_glitch_bursts.py`
 (bursts of glitches one or two samples apart; defaults and GLITCH_LEN 16); `test_wclk_close.py`
 (a spurious edge 2 to 9 clocks after an accepted edge in LOCKED, with period steps that lower W
-and a next edge one clock past the close; at 50 MHz with GLITCH_LEN 1 and at the defaults).
+and a next edge one clock past the close; at 50 MHz with GLITCH_LEN 1 and at the defaults);
+`test_wclk_relock.py` (a loss, a re-acquisition by a faster word clock and a lock edge before
+the flywheel's fire, so that the tick before the lock edge was made in LOCKED: lock edges from
+P_int + 1 to just past the window close; at the defaults, at the 600 MHz set and at the
+44.1 kHz set); `test_wclk_unloaded.py` (the average's state, the flywheel period and fraction
+and the window registers deposited before reset at 0, 1, an average below 2 clocks or all ones,
+then reset, a disabled stretch, enable and lock; each in a simulation of its own, at the
+defaults, and the average below 2 clocks also at the 50 MHz set).
 
 Every block: `tb/common/test_elab_check.py` runs the elab check on each deliberately faulty
 design of `tests/cases/elab/` (a latch, a combinational loop, undriven nets read and unread,
@@ -327,15 +337,14 @@ One list, a line and a reason each.
   `wclk_lock`'s lower gap bound of half a period, `tdm_rx`'s 64-clock spacing of `rx_frame` (it
   needs the pin-timing assumptions) and the value of each `sdout` bit.
 - `wclk_lock`: at GLITCH_LEN 1 and LOSS_COUNT 1, an accepted edge that lowers W followed two
-  clocks later by a rejected edge that loses lock gives a first HOLDOVER fire one clock late
-  (at the previous W), found by reading and not simulated; the specification's HOLDOVER bound
-  (P_int + 1) admits it. The model leaves the countdown after an edge within three clocks of
-  the reference undefined, so the directed tests of that case (`test_wclk_close.py`) check the
-  design against the specification's guarantees and the checkers, not against the model.
-- `wclk_lock`'s top checker bounds the interval of a lock-edge tick that the rule shortens by
-  P_int + 1 of the earlier tick; if that tick was in LOCKED (a loss, a re-acquisition and a
-  lock edge in one interval) the flywheel's own bound is A_int + W, so the assertion could fire
-  on a legal design there. No test reaches that case.
+  clocks later by a rejected edge that loses lock gives a first HOLDOVER fire one clock late,
+  at the previous W. A probe run outside the suite (50 MHz, 8 kHz nominal, TOLERANCE 1, an
+  accepted edge that takes A_int from 2048 to 2047 and W from 4 to 3) gave that fire 2051
+  clocks after the last tick, past the specification's A_int + W of 2050, and the top checker's
+  `a_gap_bound` fired. The design is not mended and no test of the suite has that input. The
+  model leaves the countdown after an edge within three clocks of the reference undefined, so
+  the directed tests near that case (`test_wclk_close.py`) check the design against the
+  specification's guarantees and the checkers, not against the model.
 - `make coverage` measures no expression, condition or FSM coverage; four of its bins are hit by
   three runs or fewer (named in its report), so a change to those tests can lose them; the
   cover module reads internal signals of take control and crossfade control, so renaming them

@@ -338,10 +338,14 @@ One list, a line and a reason each.
   needs the pin-timing assumptions) and the value of each `sdout` bit.
 - `wclk_lock`: at GLITCH_LEN 1 and LOSS_COUNT 1, an accepted edge that lowers W followed two
   clocks later by a rejected edge that loses lock gives a first HOLDOVER fire one clock late,
-  at the previous W. A probe run outside the suite (50 MHz, 8 kHz nominal, TOLERANCE 1, an
-  accepted edge that takes A_int from 2048 to 2047 and W from 4 to 3) gave that fire 2051
-  clocks after the last tick, past the specification's A_int + W of 2050, and the top checker's
-  `a_gap_bound` fired. The design is not mended and no test of the suite has that input. The
+  at the previous W. Probe runs outside the suite show it: at 50 MHz, 8 kHz nominal,
+  TOLERANCE 1, with an accepted edge that takes A_int from 2048 to 2047 and W from 4 to 3, the
+  fire came 2051 clocks after the last tick, one past A_int + W; the tests of
+  `test_wclk_close.py` at 300 MHz and 48 kHz with GLITCH_LEN 1 and LOSS_COUNT 1 gave 6322
+  clocks against 6321. In both the top checker's `a_gap_bound` fired. The specification gives
+  no other bound for an interval that starts at a tick in LOCKED and ends in HOLDOVER, so the
+  design breaks its A_int + W by one clock there; it is not mended, and no test of the suite
+  runs those parameter sets with that input. The
   model leaves the countdown after an edge within three clocks of the reference undefined, so
   the directed tests near that case (`test_wclk_close.py`) check the design against the
   specification's guarantees and the checkers, not against the model.

@@ -1,5 +1,18 @@
 # Changelog
 
+## Unreleased
+
+- `make pnr`: the report times setup and hold at both corners (WC and BC) and fails on any
+  negative WNS or TNS, and on a check with no path timed; before, it failed only on setup at
+  WC and hold at BC. Every layout was made again and meets all four.
+- `wclk_lock` checkers: the window's lower bound is no longer asserted for an average below W
+  that was never seeded (random initial state could fire it on a legal design); a lock-edge
+  tick after a tick made at an accepted edge or the lock edge is bounded by A_int + W, not
+  P_int + 1. Tests of both cases: `test_wclk_unloaded.py`, `test_wclk_relock.py`.
+- Documents: the BCLK-loss silence of `tdm_port` timed from the last BCLK edge; the fetch
+  time against a memory that streams from the AR handshake; `err_glitch` at the enabling and
+  disabling edges; `wclk_lock`'s loss times at LOSS_COUNT 2.
+
 ## 1.0 (2026-12-19)
 
 First release. `snap_select` is feature complete; `tdm_port` and `wclk_lock` come with it,

@@ -45,7 +45,7 @@ pytest and pytest-xdist.
 | `make test` | **the test command**: every unit and top-level cocotb test of every block on Verilator, with assertions on and random initial state, in parallel (`JOBS=auto`); JUnit results in `build/test-results.xml` |
 | `make elab` | Yosys reads every top through slang at the same parameter sets (`flow/elab_check.sh`) and fails on any latch, combinational loop, undriven net (read or not), multiply driven or tristate net, or asynchronous set, reset or load; `make test` runs the check on a deliberately faulty design of each kind (`tb/common/test_elab_check.py`) |
 | `make synth` | synthesis for ASAP7 and static timing at the slow corner of every top at two parameter sets (`SYNTH_RUNS=...` picks some); not part of CI |
-| `make pnr` | layout of `snap_select` with the OpenROAD flow scripts on ASAP7 (floorplan to detailed route, setup repaired at WC and hold at BC), checked by `flow/pnr_report.tcl` for negative setup or hold slack at both corners; `PNR_RUNS=...` picks the parameter set; not part of CI |
+| `make pnr` | layout with the OpenROAD flow scripts on ASAP7 (synthesis through detailed route, setup repaired at WC and hold at BC), checked by `flow/pnr_report.tcl`, which fails on negative setup or hold WNS or TNS at either corner; `snap_select`'s defaults unless `PNR_RUNS=...` names runs of any block; not part of CI |
 | `make formal` | SymbiYosys proofs of every block's `tb/<block>/formal/` folder: `snap_select`'s take control, fetch unit and crossfade control, `tdm_rx`'s and `tdm_tx`'s output and framing rules, `wclk_lock`'s state, status and error rules and its free-run tick timing; not part of CI |
 | `make gls` | `snap_select`'s synthesized netlist at the defaults in Icarus with the ASAP7 cell models, from unknown values, against the model; not part of CI |
 | `make coverage` | each block's whole suite with Verilator's line, branch and toggle coverage, merged per block, a report per unit with every point not hit (target 95 % of line and branch points per unit, waivers with reasons in `tb/<block>/coverage_waivers.txt`), and the cover bins of `rtl/snap_select/snap_select_cover.sv`; `BLOCKS=...` picks blocks; not part of CI |
@@ -107,14 +107,16 @@ What works on main today.
   with a ramp circuit per output; the shared engine has 7,540, 30.7 % of that (the aim was a
   third), and the block went from 94,759 cells to 75,573.
 - Layout (`make pnr`, the OpenROAD flow scripts on ASAP7: floorplan to detailed route, setup
-  repaired and timed at WC, hold at BC, 3333 ps, the constraints of `make synth` with input and
-  output delays at 20 % of the period) at the defaults, the release's parameter set, and at two
-  small sets:
+  repaired at WC and hold at BC, both timed at both corners, 3333 ps, the constraints of
+  `make synth` with input and output delays at 20 % of the period) at the defaults, the
+  release's parameter set, and at two small sets:
 
   | `make pnr` run | `snap_select_default` (the defaults) | `snap_select_two`: N_OUTPUTS 2 | `snap_select_small`: N_OUTPUTS 2, N_INPUTS 2, SAMPLE_W 16, XFADE_LEN 4 |
   |---|---|---|---|
   | cells after layout (flip-flops) | 72,952 (2,966) | 11,156 (554) | 4,797 (398) |
   | setup WNS / TNS at WC | +1395.1 ps / 0 | +1490.8 ps / 0 | +1905.2 ps / 0 |
+  | setup WNS / TNS at BC | +2068.4 ps / 0 | +2146.1 ps / 0 | +2325.3 ps / 0 |
+  | hold WNS / TNS at WC | +65.2 ps / 0 | +78.8 ps / 0 | +75.4 ps / 0 |
   | hold WNS / TNS at BC | +28.8 ps / 0 | +38.0 ps / 0 | +39.2 ps / 0 |
   | core area, utilization | 21,534 um² (146.9 x 146.6 um), 40 % | 3,292 um², 41 % | 1,474 um², 41 % |
   | DRC and antenna violations after detailed route | 0 and 0 | 0 and 0 | 0 and 0 |
@@ -122,12 +124,14 @@ What works on main today.
   | power, the flow's default activity (WC / BC) | 2.80 / 4.26 mW | 0.432 / 0.662 mW | 0.258 / 0.398 mW |
   | `sample_tick` buffer tree: depth, buffers and inverters, pins driven | 7, 74, 2,877 (2,287 flip-flop enables and data pins) | 3, 10, 375 | 4 |
   | worst setup slack through the pins `sample_tick` drives | +2048.1 ps | +2327.2 ps | +2284 ps |
-  | peak memory (detailed route), wall time | 20.8 GB, 7,918 s (2 h 12 min; 5 threads) | 3.96 GB, 1,534 s (3 threads) | 5.25 GB, 683 s (3 threads) |
+  | peak memory (detailed route), wall time | 20.3 GB, 5,140 s (1 h 26 min; 5 threads) | 4.05 GB, 1,066 s (3 threads) | 5.25 GB, 631 s (3 threads) |
 
   The worst setup path of the defaults runs from an `in_pcm` pin (667 ps of input delay)
   through the slot selection into an R1 difference register of a mix channel, as in synthesis
   (+1614.2 ps there, before wires). Detailed route went from 17,484 violations after its first
-  pass to 0 after its seventh. The layout ran alone on a 24 GB, 8-core machine; its 20.8 GB peak
+  pass to 0 after its seventh. The layout ran on a 24 GB, 8-core machine, its first 50 minutes
+  beside the layouts of `wclk_lock`, `tdm_port` and `snap_select_small` (3 threads, one after
+  another), and `snap_select_two` after it; its 20.3 GB peak
   is the detailed router's resident memory.
 
 - `make formal` (SymbiYosys, 30 proofs of every block, about three minutes; 19 of them
@@ -194,20 +198,22 @@ What works on main today.
   drawn with `shuf` over every unit (8 control, 8 datapath), 16 killed (12 by a bound checker, 4
   by a test's own check), none waived.
 - Layout of each top at its defaults (`make pnr PNR_RUNS="tdm_rx_default tdm_tx_default"`,
-  ASAP7, setup repaired and timed at WC, hold at BC, 3333 ps, the same constraints as
-  `make synth`, one thread):
+  ASAP7, setup repaired at WC and hold at BC, both timed at both corners, 3333 ps, the same
+  constraints as `make synth`, three threads, beside the layout of `snap_select`'s defaults):
 
   | `make pnr` run | `tdm_rx_default` | `tdm_tx_default` |
   |---|---|---|
   | cells after layout (flip-flops) | 2,012 (464) | 2,374 (440) |
   | setup WNS / TNS at WC | +2244.1 ps / 0 | +2039.4 ps / 0 |
+  | setup WNS / TNS at BC | +2483.6 ps / 0 | +2343.0 ps / 0 |
+  | hold WNS / TNS at WC | +88.2 ps / 0 | +92.8 ps / 0 |
   | hold WNS / TNS at BC | +44.7 ps / 0 | +49.3 ps / 0 |
   | core area, utilization | 761 um², 43 % | 871 um², 42 % |
   | DRC and antenna violations after detailed route | 0 and 0 | 0 and 0 |
   | clock skew (setup / hold) | 17.7 / 30.4 ps | 19.8 / 32.6 ps |
   | power, the flow's default activity (WC / BC) | 0.237 / 0.370 mW | 0.317 / 0.503 mW |
   | widest net of the BCLK edge detector: buffer tree depth, loads, worst slack through them | 2, 195 pins, +2244.1 ps | 2, 386 pins, +2073.6 ps |
-  | peak memory, wall time | 1.24 GB, 966 s | 1.36 GB, 1,552 s |
+  | peak memory, wall time | 1.82 GB, 646 s | 2.13 GB, 661 s |
 
   The report names the net it traced: in `tdm_rx` the combined clear and load enable of
   `rx_pcm`, in `tdm_tx` the frame-start strobe that loads the holding and frame registers.
@@ -243,11 +249,12 @@ What works on main today.
   bugs over every unit (8 control, 8 datapath), 16 killed, all by a bound checker; one first
   survived (a glitch pulse's clear lost) and is killed by the glitch-burst test added for it.
 - Layout at the defaults (`make pnr PNR_RUNS=wclk_lock_default`, same settings as `tdm_port`,
-  three threads): 1,771 cells (232 flip-flops), setup WNS +2138.5 ps and TNS 0 at WC, hold WNS
-  +36.2 ps and TNS 0 at BC, 612 um² of core at 42 %, 0 DRC and 0 antenna violations after
+  three threads, beside the layout of `snap_select`'s defaults): 1,771 cells (232 flip-flops),
+  setup WNS +2138.5 ps at WC and +2441.8 ps at BC, hold WNS +73.3 ps at WC and +36.2 ps at BC,
+  TNS 0 in all four, 612 um² of core at 42 %, 0 DRC and 0 antenna violations after
   detailed route, clock skew 10.4 / 19.9 ps (setup / hold), 0.159 / 0.250 mW (WC / BC, the
   flow's default activity), `sample_tick` from its register to the port through one buffer
-  with +2412.7 ps; 1.90 GB peak memory, 456 s.
+  with +2412.7 ps; 1.93 GB peak memory, 488 s.
 
 ### Which tests run at which parameter set
 
@@ -314,10 +321,11 @@ One list, a line and a reason each.
   sets.
 
 - `snap_select` is laid out only at the defaults and at two smaller sets: the layout of the
-  defaults peaked at 20.8 GB, so SAMPLE_W 32 with XFADE_LEN 256 (111,099 cells after synthesis,
+  defaults peaked at 20.3 GB, so SAMPLE_W 32 with XFADE_LEN 256 (111,099 cells after synthesis,
   about 1.5 times as many) cannot be laid out on a 24 GB machine; its timing is from synthesis
-  only. The layouts time setup at WC and hold at BC only, with the flow's default activity for
-  power; no IR-drop or electromigration sign-off is claimed.
+  only. The layouts repair setup at WC and hold at BC only, and time both at WC and BC (no
+  other corner); power is the flow's estimate at its default activity; no IR-drop or
+  electromigration sign-off is claimed.
 - The bound checkers do not run in `make gls`: Icarus runs no concurrent assertions and cannot
   read the RTL package, and the checkers bind to units that synthesis flattens. The gate-level
   run checks known outputs and the model's values only, with zero delays (no SDF).

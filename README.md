@@ -54,9 +54,9 @@ pytest and pytest-xdist.
 CI runs `bash .ci/run`: it installs what it needs (Debian packages `make`, `g++`, `ccache` if
 missing; the pinned Python packages), runs `make lint`, `make elab` and `make test`, and ends
 with a line `N passed, N failed`. A run of `bash .ci/run` on a clean clone of main with an
-empty `HOME` took 10 min 15 s on an otherwise idle 8-core machine (540 passed, 0 failed: 538
-tests and the lint and elab checks), most of it in Verilator builds; that is above the ten
-minutes it aims at (see the known issues), and on fewer cores it takes longer.
+empty `HOME` took 8 min 43 s on an otherwise idle 8-core machine (556 passed, 0 failed: 554
+tests and the lint and elab checks), most of it in Verilator builds, within the ten minutes it
+aims at; on fewer cores it takes longer.
 
 ## Status
 
@@ -314,11 +314,6 @@ of which must fail with its finding, and on three clean designs, which must pass
 ## Known issues
 
 One list, a line and a reason each.
-
-- CI (`bash .ci/run`) takes 10 min 15 s on an idle 8-core machine, above its ten-minute aim:
-  the suite has grown with the unit tests of `tdm_port`, the capture-window sweep and the
-  `wclk_lock` directed tests; most of the time is Verilator builds of `snap_select`'s parameter
-  sets.
 
 - `snap_select` is laid out only at the defaults and at two smaller sets: the layout of the
   defaults peaked at 20.3 GB, so SAMPLE_W 32 with XFADE_LEN 256 (111,099 cells after synthesis,

@@ -25,7 +25,7 @@ import cocotb
 
 from wclk_env import WclkBench, check, params_from_env, state_at, ticks_between
 from wclk_model import FRAC_W, Params, State, half_width
-from wclk_stimulus import sample_edge, start_scenario
+from wclk_stimulus import seen, start_scenario
 
 # The parameter set the runner built (WCLK_LOCK_PARAMS).
 PARAMS = params_from_env()
@@ -88,11 +88,6 @@ class Relock:
         return ""
 
 
-def seen(edges_ps, params: Params = PARAMS) -> list[int]:
-    """The cycle in which the filter shows each edge: p + GLITCH_LEN + 1 (Latency in LOCKED)."""
-    return [int(c) for c in sample_edge(edges_ps) + params.glitch_len + 1]
-
-
 def relock_scenario(params: Params, start: int) -> tuple:
     """The stimulus: the locked clock, LOCK_COUNT + 2 + ACCEPTED_AFTER_LOCK edges whose last
     pulse falls FALL_AFTER clocks after its edge L, then the fast clock from start clocks
@@ -117,7 +112,7 @@ async def relock(dut, name: str, start: int) -> None:
     reason = case.usable(start)
     check(not reason, f"{name}: test error: {reason}")
     scenario, slow, fast = relock_scenario(params, start)
-    slow_seen, fast_seen = seen(slow), seen(fast)
+    slow_seen, fast_seen = seen(slow, PARAMS), seen(fast, PARAMS)
 
     # The specification's cycles: a state written at the edge after the cycle of its edge.
     lock_index = case.lock_index

@@ -15,7 +15,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from wclk_env import WclkBench, check, params_from_env
 from wclk_model import AVG_SHIFT, FRAC_W, OUTPUTS, PULSES, Params, State
-from wclk_stimulus import CLK_PERIOD_PS, sample_edge, start_scenario
+from wclk_stimulus import CLK_PERIOD_PS, seen, start_scenario
 
 # The parameter set the runner built (WCLK_LOCK_PARAMS).
 PARAMS = params_from_env()
@@ -118,11 +118,6 @@ def handle_of(dut, name: str):
     return handle
 
 
-def seen(edges_ps) -> list[int]:
-    """The cycles in which the glitch filter shows edges: p + GLITCH_LEN + 1."""
-    return [int(cycle) + PARAMS.glitch_len + 1 for cycle in sample_edge(edges_ps)]
-
-
 async def deposit(dut, values: dict[str, int]) -> None:
     """Write values into the registers before the first clock edge, as random initial state
     would have left them, and read them back before that edge."""
@@ -176,7 +171,7 @@ async def unloaded_run(dut, name: str, values: dict[str, int]) -> None:
     period = params.clocks(params.nominal_rate_hz) * (1 + NEAR_NOMINAL_PPM * 1e-6)
     first_edge = enable_at + FREE_RUN_PERIODS * params.nom_int + 0.5
     edges = scenario.wave.clock(first_edge, period, params.lock_count + 2 + LOCKED_EDGES)
-    scenario.end = seen(edges[-1:])[0] + int(period) // 2
+    scenario.end = seen(edges[-1:], PARAMS)[0] + int(period) // 2
     findings: list[str] = []
     watcher = cocotb.start_soon(watch_disabled(dut, values, findings))
     _, observed = await bench.run(scenario, name)
@@ -196,7 +191,7 @@ async def unloaded_run(dut, name: str, values: dict[str, int]) -> None:
         f"{name}: first tick {observed.ticks[:1]}, NOM_INT = {params.nom_int} after the enabling edge "
         f"{enabling_edge}",
     )
-    lock_edge = seen(edges[params.lock_count + 1 : params.lock_count + 2])[0]
+    lock_edge = seen(edges[params.lock_count + 1 : params.lock_count + 2], PARAMS)[0]
     locked_at = [cycle for cycle, state in states if state == State.LOCKED]
     check(
         locked_at[:1] == [lock_edge + 1],

@@ -28,6 +28,12 @@ def sample_edge(ps) -> np.ndarray:
     return np.asarray(ps, dtype=np.int64) // CLK_PERIOD_PS + 1
 
 
+def seen(edges_ps, params: Params) -> list[int]:
+    """The cycle in which the glitch filter shows each edge: p + GLITCH_LEN + 1 (Latency in
+    LOCKED)."""
+    return [int(cycle) + params.glitch_len + 1 for cycle in sample_edge(edges_ps)]
+
+
 class Waveform:
     """The wclk pin as pulses that invert it; the active edges are the pulse starts.
 

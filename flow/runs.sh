@@ -3,18 +3,6 @@
 # parameter and value); parameters not named keep their defaults. Each script lists the runs
 # it makes.
 # shellcheck shell=bash
-declare -A run_block=(
-  [snap_select_default]=snap_select
-  [snap_select_w32_l256]=snap_select
-  [snap_select_two]=snap_select
-  [snap_select_small]=snap_select
-  [tdm_rx_default]=tdm_port
-  [tdm_rx_wide]=tdm_port
-  [tdm_tx_default]=tdm_port
-  [tdm_tx_wide]=tdm_port
-  [wclk_lock_default]=wclk_lock
-  [wclk_lock_wide]=wclk_lock
-)
 declare -A run_top=(
   [snap_select_default]=snap_select
   [snap_select_w32_l256]=snap_select
@@ -27,6 +15,18 @@ declare -A run_top=(
   [wclk_lock_default]=wclk_lock
   [wclk_lock_wide]=wclk_lock
 )
+# Each top's block; a run's block is that of its top.
+declare -A top_block=(
+  [snap_select]=snap_select
+  [tdm_rx]=tdm_port
+  [tdm_tx]=tdm_port
+  [wclk_lock]=wclk_lock
+)
+declare -A run_block=()
+for named_run in "${!run_top[@]}"; do
+  run_block[$named_run]=${top_block[${run_top[$named_run]}]}
+done
+unset named_run
 # snap_select_two keeps every default but the number of outputs: two mix channels of the
 # full datapath, about 11,000 cells; snap_select_small: about 5,000 cells.
 declare -A top_params=(

@@ -537,7 +537,8 @@ clocks, above) and shorter than a 48 kHz sample period (6250 clocks): a lost
 port goes silent 4096 clocks (13.65 us) after its last BCLK edge, up to a
 frame period plus 4096 clocks after its last complete frame, so a reader at
 the frame rate may read the last complete frame once more before the silence
-frame.
+frame at 48 kHz and below, up to twice more at 88.2 and 96 kHz and three
+times more at 176.4 and 192 kHz.
 
 Receiver
 ========

@@ -485,8 +485,8 @@ cycle n + 1.
   fire is ``P_int + carry`` cycles later. Over many steps the intervals
   average ``P`` to ``2^-F`` clock, so the long-run tick rate is the rate of
   ``P``.
-* Otherwise, outside the tracking of LOCKED below, ``fw_count`` counts down by
-  one each clock.
+* Otherwise, outside the tracking after a re-phase below, ``fw_count`` counts
+  down by one each clock.
 
 Per state (while enabled):
 
@@ -509,13 +509,19 @@ In LOCKED:
   in each cycle of an undisturbed period, ``fw_count`` is ``A_int + W - count``
   (from the fourth cycle after the reference cycle on, when the bounds have
   followed that edge's update; before that it comes from the bounds of the
-  previous period, and neither an acceptance nor a close can happen there).
+  previous period, and neither an acceptance nor a close can happen there:
+  ``fw_count`` is then above ``2 W``, so an edge there is out of the window).
   Through the third cycle after the reference cycle the countdown follows the
-  bounds (``fw_count := win_hi - count - 1``) even when a bad event has
-  disturbed the period, so that from the fourth cycle on ``fw_count`` is
-  ``A_int + W - count`` with the settled bounds until the flywheel fires: the
-  close of a disturbed period is ``A_int + W`` after the reference too.
-  The flywheel's fire is therefore the window close.
+  bounds (``fw_count := win_hi - count - 1``) whatever happens in those
+  cycles: a bad event that disturbs the period, or one that loses the lock
+  (at ``LOSS_COUNT`` 1 an edge rejected two or three clocks after the
+  reference, which ``GLITCH_LEN`` 1 allows). From the fourth cycle on
+  ``fw_count`` is ``A_int + W - count`` with the settled bounds until the
+  flywheel fires: the close of a disturbed period, and the first fire of a
+  HOLDOVER entered in those three cycles, is ``A_int + W`` after the
+  reference too. The tracking is tied to the re-phase, not to the state,
+  because the state changes at the edge after the bad event, before the
+  bounds have settled. The flywheel's fire is therefore the window close.
 * A missing edge is a fire: the tick is made and the flywheel steps. The
   missing-edge tick comes exactly where the tick of an edge accepted at the
   very end of the window would come: ``A_int + W`` clocks after the previous
@@ -589,7 +595,11 @@ Change of reference
   tick is stretched to ``A_int + W`` clocks, ``W`` more than the integer
   period; every later interval is a flywheel interval of the held period
   (``P_int`` or ``P_int + 1``). If that missing edge came before the loss,
-  nothing changes at the loss itself. No tick is skipped.
+  nothing changes at the loss itself. A loss by a rejected edge before the
+  close (no missing edge) gives the same first interval: the first HOLDOVER
+  fire is at the close, ``A_int + W`` after the reference, with the settled
+  bounds of that reference even when the loss came within three clocks of
+  it. No tick is skipped.
 
 ::
 
@@ -617,7 +627,8 @@ Guarantees
   after the previous one, and every period is at least ``MIN_PERIOD`` = 128.
 * Ticks only while enabled and out of reset. While enabled, the gap between
   ticks is at most ``P_int + 1`` in FREERUN, ACQUIRE and HOLDOVER (``P``
-  of the earlier tick), ``A_int + W`` in LOCKED, and
+  of the earlier tick), ``A_int + W`` after a tick in LOCKED (also when the
+  lock is lost before the next tick), and
   ``(A_int >> 1) + A_int + W`` across a skipped lock-edge tick (``A`` and
   ``W`` after the lock edge).
 * A word clock out of range never locks: every period is range-checked
@@ -792,9 +803,11 @@ assert:
   ``bad`` of each cycle).
 * ``wl_tick_gen_checker``: ticks exactly in the cycle after an accepted edge,
   a fire (outside the lock edge) or a lock edge that passes the rule, and no
-  other time; in LOCKED, through the third cycle after a re-phase,
+  other time; through the third cycle after a re-phase, whatever the state,
   ``fw_count`` follows ``win_hi - count - 1``, and from the fourth cycle until
-  the flywheel fires ``fw_count = win_hi - count``; ``fw_frac`` 0 after a re-phase; a step by
+  the flywheel fires ``fw_count = win_hi - count`` in LOCKED; in every state
+  the first fire after a re-phase comes ``A_int + W`` (the settled bound)
+  cycles after the re-phase's cycle; ``fw_frac`` 0 after a re-phase; a step by
   the formula; ``P`` = ``NOM_FX`` after start, following ``avg`` in LOCKED and
   constant otherwise; ``since_tick`` consistent with ``sample_tick``; exactly
   one tick between two closes in HOLDOVER.
@@ -893,7 +906,10 @@ The 600 MHz set also runs a lock edge that falls on a flywheel fire with an
 acquisition from HOLDOVER that times out and silences longer than the period
 counter's range, bursts of glitches one or two samples apart, and a spurious
 edge 2 to 9 clocks after an accepted edge in LOCKED with period steps that
-lower W (the close of the disturbed period at the settled ``A_int + W``), a
+lower W (the close of the disturbed period at the settled ``A_int + W``),
+also at ``GLITCH_LEN`` 1 with ``LOSS_COUNT`` 1, where that edge loses the
+lock two or three clocks after an accepted edge or the lock edge (the first
+HOLDOVER fire at the settled close), a
 loss, a re-acquisition and a lock edge within one flywheel interval (the
 tick before the lock edge made in LOCKED), and a start from the average,
 flywheel and window registers that reset leaves alone, deposited before

@@ -1,12 +1,15 @@
 // Tick generator: the flywheel (period, countdown and fraction accumulator)
 // that makes every tick not following an accepted edge, its re-phasing at
-// accepted edges and its tracking of the window close in LOCKED, the
-// lock-edge rule, and sample_tick.
+// accepted edges and its tracking of the window close, the lock-edge rule,
+// and sample_tick.
 module wl_tick_gen
   import wclk_lock_pkg::*;
 #(
     parameter int unsigned CLK_FREQ_HZ     = 300_000_000,
     parameter int unsigned NOMINAL_RATE_HZ = 48_000,
+    // The window's tolerance: the flywheel follows the bounds of
+    // wl_period_meas, and the bound checker recomputes them from the average.
+    parameter int unsigned TOLERANCE       = 8,
     parameter int unsigned PERIOD_W        = 16
 ) (
     input  logic           clk,
@@ -39,6 +42,9 @@ module wl_tick_gen
   logic                lock_tick;
   logic                tick_now;
   logic                rephase;
+  // The first three cycles after a re-phase (count 1 to 3): win_hi shows
+  // the re-phase's update of the average only in the last of them.
+  logic                settling;
   logic                track;
 
   assign fire = (fw_count == '0);
@@ -53,22 +59,40 @@ module wl_tick_gen
   assign tick_now = tick_bus.lock ? lock_tick : (tick_bus.accept || fire);
   assign rephase = tick_bus.accept || tick_bus.lock;
   // A bad event can come before win_hi has followed the re-phase's update;
-  // tracking on through those cycles keeps the close of the disturbed period
-  // at the settled A_int + W instead of the previous W. In LOCKED count is
-  // that low only after an accepted edge or the lock edge.
-  assign track = tick_bus.in_locked && (tick_bus.undisturbed || (meas_bus.count <= SETTLE_COUNT));
+  // tracking on through those cycles keeps the close of a disturbed period
+  // at the settled A_int + W instead of the previous W. The settling cycles
+  // belong to the re-phase, not to the state: a bad event there that loses
+  // the lock clears the locked register from the next cycle on, while the
+  // load from the settled bound is still due, so that the first fire of
+  // HOLDOVER is at the settled close too.
+  assign track = (tick_bus.in_locked && tick_bus.undisturbed) || settling;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fw_count    <= '0;
       sample_tick <= 1'b0;
       since_tick  <= '1;
+      settling    <= 1'b0;
     end else begin
       sample_tick <= tick_bus.run && tick_now;
       if (tick_bus.run && tick_now) begin
         since_tick <= '0;
       end else if (since_tick != '1) begin
         since_tick <= since_tick + 1'b1;
+      end
+      // A re-phase restarts count, and no reference comes within the next
+      // three cycles, so count reaches SETTLE_COUNT in the last of them.
+      // Settling carries on only from a cycle in LOCKED: the first two
+      // cycles after a re-phase always are (the next edge comes at least two
+      // clocks after the re-phase's, and the countdown is far from its fire),
+      // so only the last can be the first of HOLDOVER. The flywheel stops
+      // while not running and starts afresh.
+      if (!tick_bus.run) begin
+        settling <= 1'b0;
+      end else if (rephase) begin
+        settling <= 1'b1;
+      end else if (!tick_bus.in_locked || (meas_bus.count >= SETTLE_COUNT)) begin
+        settling <= 1'b0;
       end
       if (tick_bus.start) begin
         fw_count <= NOM_COUNT_START;

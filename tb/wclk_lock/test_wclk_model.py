@@ -10,7 +10,6 @@ from wclk_model import (
     FRAC_W,
     MIN_PERIOD,
     STANDARD_RATES_HZ,
-    ModelUndefined,
     Params,
     Rate,
     State,
@@ -482,17 +481,124 @@ def test_cfg_falling_edge_sampled_at_enable():
     assert trace.ticks[-1] == sample_edge(edges[-1]) + 6
 
 
-def test_edge_right_after_reference_undefined():
-    # With GLITCH_LEN = 1 two active edges can be seen two cycles apart; in LOCKED the
-    # flywheel count of the first three cycles after a reference is not specified.
-    params = Params(glitch_len=1)
+# Tracking of the window bound after a re-phase ------------------------------------------
+
+# GLITCH_LEN 1, where two active edges can be seen two cycles apart. Locked on 6272 clocks
+# (A = 6272.0, W = 2 + 6272 * 8 / 1024 = 51); the accepted edge k of a 6271-clock period
+# updates S = (6272 << 14) - (6272 << 8) + (6271 << 8) = (6272 << 14) - 256: A = 6272 - 4/256,
+# A_int 6271, W 50, so that its settled close is A_int + W = 6321 after it where the previous
+# bounds gave 6323. With the first edge at 1000.5 (sampled at edge 1001, seen in cycle 1003),
+# the lock edge is seen in cycle 1003 + 9 * 6272 = 57451 and k in r = 1003 + 10 * 6272 + 6271
+# = 69994.
+GLITCH_1 = {"glitch_len": 1}
+K_SEEN = 69994
+A_AFTER_K = (6272 << 8) - 4
+
+
+def step_at_k(params: Params, base: int = 6272, lowered: int = 6271) -> tuple[Scenario, float]:
+    """Locked on base, then the accepted edge k after a period of lowered; returns the scenario
+    and k's pin time in clocks."""
     scenario = start_scenario(params)
-    edges = exact_clock(scenario, 1000.5, [6250] * 11)
-    scenario.wave.glitch(edges[10] / 2000 + 1.0, 0.5)
-    scenario.wave.glitch(edges[10] / 2000 + 1.75, 1.0)
-    scenario.end = int(edges[-1] // 2000) + 100
-    with pytest.raises(ModelUndefined):
-        run(scenario)
+    edges = exact_clock(scenario, 1000.5, [base] * 10 + [lowered])
+    return scenario, edges[-1] / 2000
+
+
+def add_edge(scenario: Scenario, reference: float, offset: int) -> None:
+    """An active edge seen offset clocks after the edge at reference (clocks, x.5): the pin low
+    for the one sample edge reference + offset - 0.5, high again at the next (GLITCH_LEN 1)."""
+    scenario.wave.glitch(reference + offset - 1.0, 1.0)
+
+
+def run_both(scenario: Scenario):
+    """The trace, checked equal with the quiet stretches skipped and stepped."""
+    fast = run(scenario)
+    slow = run(scenario, skip_quiet=False)
+    assert fast.ticks == slow.ticks and fast.outputs == slow.outputs and fast.pulses == slow.pulses
+    assert fast.events == slow.events and fast.states == slow.states
+    return fast
+
+
+@pytest.mark.parametrize("offset", [2, 3])
+def test_loss_within_three_clocks_of_accepted_edge(offset):
+    # LOSS_COUNT 1: the edge offset clocks after k, in LOCKED, is out of the window (fw_count
+    # is above 2 W there), err_window, and loses the lock at once. The countdown still tracks
+    # win_hi - count - 1 through cycle r + 3, so the first HOLDOVER fire is at r + 6321 =
+    # 76315, its tick 76316, 6321 after k's tick in 69995. Then steps of P = A = 6271 + 252/256
+    # with the fraction from 0: 252 (no carry, 6271), 504 (carry, 6272), 248 + 252 = 500
+    # (carry, 6272): the fires are at 76315 + floor(j * A / 256).
+    params = Params(loss_count=1, **GLITCH_1)
+    scenario, k_at = step_at_k(params)
+    add_edge(scenario, k_at, offset)
+    scenario.end = K_SEEN + 4 * 6321
+    trace = run_both(scenario)
+    assert trace.events_of("accept")[-1] == K_SEEN and trace.average_at(K_SEEN + 1) == A_AFTER_K
+    assert half_width(6272, 8) == 51 and half_width(A_AFTER_K >> FRAC_W, 8) == 50
+    assert trace.events_of("reject") == [K_SEEN + offset]
+    assert trace.pulses == {"err_glitch": [], "err_window": [K_SEEN + offset + 1], "err_range": [], "err_missing": []}
+    assert trace.states[-2:] == [(57452, State.LOCKED), (K_SEEN + offset + 1, State.HOLDOVER)]
+    assert trace.value_at("holdover", K_SEEN + offset + 1) == 1
+    after = [t for t in trace.ticks if t > K_SEEN + 1]
+    assert K_SEEN + 1 in trace.ticks and after[0] == 76316 == K_SEEN + 1 + 6271 + 50
+    assert list(np.diff(after)) == [6271, 6272, 6272][: len(after) - 1]
+    assert np.array_equal(after, flywheel_fires(76315, A_AFTER_K, len(after)) + 1)
+
+
+@pytest.mark.parametrize("base, lowered, close", [(6272, 6271, 6321), (6275, 6274, 6325)])
+def test_disturbed_within_three_clocks_closes_at_settled_bound(base, lowered, close):
+    # LOSS_COUNT 2: the edge two clocks after k is one bad event; the period is disturbed and
+    # closes at the flywheel's fire, k + A_int + W with the settled bounds: 6321 where k lowers
+    # W (51 to 50), 6325 where it does not (6275 and 6274 + 252/256 both have W = 51). The close
+    # is a missing edge, the second bad event: HOLDOVER from the cycle after it.
+    params = Params(loss_count=2, **GLITCH_1)
+    scenario, k_at = step_at_k(params, base, lowered)
+    add_edge(scenario, k_at, 2)
+    k_seen = 1003 + 10 * base + lowered
+    scenario.end = k_seen + 3 * close
+    trace = run_both(scenario)
+    average = trace.average_at(k_seen + 1)
+    assert average == (base << 8) - 4 and (average >> FRAC_W) + half_width(average >> FRAC_W, 8) == close
+    assert trace.pulses["err_window"] == [k_seen + 3]
+    assert trace.pulses["err_missing"] == [k_seen + close + 1]
+    assert trace.states[-1] == (k_seen + close + 1, State.HOLDOVER)
+    assert [t for t in trace.ticks if t > k_seen + 1][0] == k_seen + 1 + close
+
+
+def test_loss_within_three_clocks_of_lock_edge():
+    # The lock edge's update lowers W: seeded with 6272, seven updates with 6272 and the lock
+    # edge's with 6271 give A = 6272 - 4/256 as above. The first edge at 3000.5 puts the lock
+    # edge in y = 3003 + 8 * 6272 + 6271 = 59450, 3191 clocks after the free-run tick in
+    # 9 + 9 * 6250 = 56259: at least A_int >> 1 = 3136 of the average before the update, so
+    # the lock edge's tick is made, in 59451. An edge two clocks later loses the lock
+    # (LOSS_COUNT 1); the first HOLDOVER fire is at y + 6321 = 65771, its tick 65772.
+    params = Params(loss_count=1, **GLITCH_1)
+    scenario = start_scenario(params)
+    edges = exact_clock(scenario, 3000.5, [6272] * 8 + [6271])
+    add_edge(scenario, edges[-1] / 2000, 2)
+    lock_edge = 59450
+    scenario.end = lock_edge + 3 * 6321
+    trace = run_both(scenario)
+    assert trace.events_of("lock_tick") == [lock_edge] and trace.average_at(lock_edge + 1) == A_AFTER_K
+    assert trace.pulses["err_window"] == [lock_edge + 3] and trace.pulses["err_missing"] == []
+    assert trace.states[-2:] == [(lock_edge + 1, State.LOCKED), (lock_edge + 3, State.HOLDOVER)]
+    after = [t for t in trace.ticks if t > 56259]
+    assert after[:2] == [lock_edge + 1, 65772] and after[1] - after[0] == 6321
+    assert np.array_equal(after[1:], flywheel_fires(65771, A_AFTER_K, len(after) - 1) + 1)
+
+
+def test_edge_in_holdover_restarts_count_not_flywheel():
+    # After the loss two clocks after k, an edge in r + 4 in HOLDOVER enters ACQUIRE and
+    # restarts count; the flywheel counts on from the value the tracking left in r + 4
+    # (win_hi - 4): the fire, now of ACQUIRE, is still at r + 6321, with holdover kept.
+    params = Params(loss_count=1, **GLITCH_1)
+    scenario, k_at = step_at_k(params)
+    add_edge(scenario, k_at, 2)
+    add_edge(scenario, k_at, 4)
+    scenario.end = K_SEEN + 2 * 6321
+    trace = run_both(scenario)
+    assert trace.states[-2:] == [(K_SEEN + 3, State.HOLDOVER), (K_SEEN + 5, State.ACQUIRE)]
+    assert trace.value_at("holdover", K_SEEN + 5) == 1
+    after = [t for t in trace.ticks if t > K_SEEN + 1]
+    assert after == [76316, 76316 + 6271]
 
 
 # The model's quiet-stretch skipping ---------------------------------------------------

@@ -292,7 +292,9 @@ class WclkModel:
 
     def _fw_now(self) -> int | None:
         """fw_count of this cycle: explicit, or after a re-phase A_int + W - count from the
-        fourth cycle after the reference (unknown before)."""
+        fourth cycle after the reference; None through the third, where it comes from the
+        previous period's bounds and is only known to be above 2 W (so neither a fire nor an
+        edge in the window)."""
         if self.rephase_ref is None:
             return self.fw_count
         if self.cycle >= self.rephase_ref + 4:
@@ -490,9 +492,12 @@ class WclkModel:
         elif state == State.LOCKED:
             if edge:
                 if fw is None:
-                    raise ModelUndefined(f"cycle {cycle}: an edge within three cycles of the reference in LOCKED")
-                self._need_settled("the window")
-                window_open = fw <= self.bounds[2]
+                    # Within three cycles of the reference fw_count is above 2 W: out of the
+                    # window, a bad event like any other rejected edge.
+                    window_open = False
+                else:
+                    self._need_settled("the window")
+                    window_open = fw <= self.bounds[2]
                 accept = window_open and (not self.undisturbed or in_range)
                 if not accept:
                     err_window = not window_open
@@ -558,11 +563,17 @@ class WclkModel:
                 fw_frac = total & ((1 << FRAC_W) - 1)
                 fw_count = (period_fx >> FRAC_W) + (total >> FRAC_W) - 1
                 rephase_ref = None
-            elif rephase_ref is not None and next_state == State.LOCKED and undisturbed:
+            elif rephase_ref is not None and (cycle < rephase_ref + 3 or (next_state == State.LOCKED and undisturbed)):
+                # The countdown tracks the window bound through the third cycle after the
+                # re-phase whatever the state, and on in an undisturbed period of LOCKED.
                 pass
             else:
-                if fw is None:
-                    raise ModelUndefined(f"cycle {cycle}: the flywheel count after a re-phase is not defined yet")
+                if rephase_ref is not None:
+                    # The tracking ends here: fw_count := win_hi - count - 1 once more, with the
+                    # settled bounds, then an explicit countdown (an edge of HOLDOVER or
+                    # ACQUIRE restarts count, not the flywheel).
+                    self._need_settled("the flywheel's tracking of the window bound")
+                    fw = self.bounds[1] - count
                 fw_count, rephase_ref = fw - 1, None
         else:
             if rephase_ref is not None:

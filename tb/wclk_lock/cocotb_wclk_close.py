@@ -1,49 +1,37 @@
-"""Directed cocotb tests of wclk_lock: a spurious edge a few clocks after an accepted edge in
-LOCKED, right after a lower period has moved the average (and with it the window half-width)
-down. The rejected edge ends the tracking of the window close by the flywheel while the window
-registers may still follow the previous average; each case checks the close that follows, and
-the tick gaps of LOCKED, against the specification's guarantees computed here from the
-stimulus.
-
-Reach of the offsets: two active edges of the filtered level are separated by a transition to
-the other level, and each transition takes GLITCH_LEN consecutive samples, so a spurious edge
-comes at least 2 * GLITCH_LEN clocks after the edge before it. An offset of 1 is unreachable at
-every GLITCH_LEN; 2 and 3 only at GLITCH_LEN 1, where the cases below sweep 2, 3 and 4; the
-other parameter sets run the nearest offsets they allow.
-
-The model does not define the flywheel's countdown before the fourth cycle after a reference
-(nor does the specification): a case whose spurious edge comes earlier is compared with the
-model up to that edge, and after it with the specification's guarantees only.
+"""Directed cocotb tests of wclk_lock: a spurious edge a few clocks after an accepted edge or the
+lock edge in LOCKED, just after a lower period has lowered the average and W. Each case compares
+the whole run with the model and checks the specification's figures from the stimulus: the close
+(or the first HOLDOVER fire) A_int + W after the reference's tick, one tick per fire after it,
+the state changes, and the gaps after a tick in LOCKED.
 """
 
 from __future__ import annotations
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
-from wclk_env import Observed, WclkBench, check, compare, params_from_env, state_at
-from wclk_model import (
-    AVG_SHIFT,
-    FRAC_W,
-    TOL_SHIFT,
-    WINDOW_MARGIN,
-    ModelUndefined,
-    State,
-    Stimulus,
-    WclkModel,
-)
-from wclk_stimulus import sample_edge, start_scenario
+from wclk_env import WclkBench, check, params_from_env, state_at
+from wclk_model import AVG_SHIFT, FRAC_W, TOL_SHIFT, WINDOW_MARGIN, State, WclkModel, flywheel_fires
+from wclk_stimulus import sample_edge, start_scenario, to_ps
 
 PARAMS = params_from_env()
 GLITCH = PARAMS.glitch_len
-# The nearest spurious edge after an edge of the filtered level.
+# The nearest spurious edge after an edge of the filtered level: two active edges are separated
+# by a transition to the other level, and each transition takes GLITCH_LEN consecutive samples.
+# An offset of 1 is unreachable at every GLITCH_LEN; 2 and 3 only at GLITCH_LEN 1, where the
+# cases sweep 2, 3 and 4; the other sets run the nearest offsets they allow.
 NEAREST_OFFSET = 2 * GLITCH
-# The specification defines the flywheel's countdown from this cycle after a reference on.
+# Through the third cycle after a re-phase the countdown tracks the window bound while the window
+# registers may still follow the previous average, whatever the spurious edge does there (it
+# disturbs the period or, at LOSS_COUNT 1, loses the lock); the cases sweep the offsets up to the
+# first cycle after that.
 TRACKED_FROM = 4
 # Accepted edges at the lock period after the lock edge, before the period step.
 LOCKED_EDGES = 3
 # First word-clock edge, half a clock off the clock edges.
 FIRST_EDGE = 400.5
+# start_scenario enables in cycle 8: the flywheel starts at edge 9 and first fires NOM_INT - 1
+# cycles later.
+ENABLE_EDGE = 9
 
 
 def half_width(a_int: int) -> int:
@@ -71,89 +59,105 @@ def seen(edge_ps: int) -> int:
     return int(sample_edge([edge_ps])[0]) + GLITCH + 1
 
 
-class CloseBench(WclkBench):
-    """WclkBench with a run compared with the model only up to a cycle, for the stimuli that
-    the model leaves undefined after it; the design runs the whole stimulus."""
-
-    async def run_partial(self, scenario, model_end: int, name: str) -> tuple:
-        if not self.started:
-            await self.start()
-        stimulus = scenario.stimulus()
-        prefix = Stimulus(
-            stimulus.toggles_ps, stimulus.clk_period_ps, model_end, stimulus.initial_level, stimulus.controls
-        )
-        trace = WclkModel(self.params).run(prefix)
-        observed = Observed()
-        play_errors: list[str] = []
-        await self.play(stimulus, observed, self._record_ticks(observed), play_errors)
-        before = Observed(
-            ticks=[tick for tick in observed.ticks if tick < model_end],
-            outputs={key: [c for c in values if c[0] < model_end] for key, values in observed.outputs.items()},
-            pulses={key: [c for c in values if c < model_end] for key, values in observed.pulses.items()},
-            pulse_widths=observed.pulse_widths,
-        )
-        errors = play_errors + compare(trace, before, model_end)
-        expected_ticks = [tick for tick in trace.ticks if tick < model_end]
-        if before.ticks != expected_ticks:
-            wrong = sorted(set(before.ticks) ^ set(expected_ticks))
-            errors.append(f"ticks before cycle {model_end} differ from the model's in cycles {wrong[:6]}")
-        if errors:
-            raise AssertionError(
-                f"{name}: {len(errors)} mismatches with the model before cycle {model_end} ({self.params}):\n  "
-                + "\n  ".join(errors)
-            )
-        self.log.info("%s: compared with the model up to cycle %d of %d", name, model_end, stimulus.end)
-        return trace, observed
-
-    async def _record_ticks(self, observed: Observed) -> None:
-        while True:
-            await RisingEdge(self.dut.sample_tick)
-            cycle = self.cycle_now()
-            self._read_status(observed.outputs, cycle, ("period", "rate"))
-            observed.ticks.append(cycle)
+def free_run_ticks(until: int) -> list[int]:
+    """The ticks of FREERUN and ACQUIRE up to a cycle: the flywheel from the enabling edge at
+    NOM_FX, which the edges of an acquisition leave alone."""
+    fires = flywheel_fires(ENABLE_EDGE + PARAMS.nom_int - 1, PARAMS.nom_fx, until // PARAMS.nom_int + 2)
+    return [int(fire) + 1 for fire in fires if fire + 1 <= until]
 
 
-async def spurious_after_step(dut, name: str, offset: int, step: int, base: int, after: str) -> None:
-    """Lock at a whole period base, lower it by step for one accepted edge k (the average, and
-    W where base is lock_period(), drop there), add a spurious edge offset clocks after k and
-    then either stop the word clock ("stop") or give its next edge one clock past the close
-    of the specification ("late")."""
+def lock_edge_shift(lock_at: float, half: int) -> int:
+    """Whole clocks to move the word clock by so that its lock edge's tick is made: since_tick
+    midway between A_int >> 1 and the next free-run tick, far from both ends of the rule."""
+    lock_seen = seen(int(to_ps([lock_at])[0]))
+    ticks = free_run_ticks(lock_seen + 2 * PARAMS.nom_int)
+    last = max(tick for tick in ticks if tick <= lock_seen)
+    gap = min(tick for tick in ticks if tick > last) - last
+    check(half < gap, f"test error: A_int >> 1 = {half} is not below the free-run interval {gap}")
+    shift = last + (half + gap) // 2 - lock_seen
+    return shift if shift >= 0 else shift + gap
+
+
+def lock_tick_made(lock_seen: int, half: int) -> bool:
+    """The lock-edge rule: a flywheel fire in the lock edge's cycle or since_tick >= A_int >> 1."""
+    ticks = free_run_ticks(lock_seen + 1)
+    return lock_seen + 1 in ticks or lock_seen - max(tick for tick in ticks if tick <= lock_seen) >= half
+
+
+async def spurious_after_rephase(
+    dut, name: str, reference: str, offset: int, step: int, base: int, lowers_w: bool, after: str
+) -> None:
+    """Lock at a whole period base and lower it by step at the reference: an accepted edge k
+    after LOCKED_EDGES periods of LOCKED ("accepted"), or the lock edge itself ("lock"); the
+    average, and W where base is lock_period(), drop there. A spurious edge comes offset clocks
+    after the reference; then the word clock stops ("stop") or gives its next edge one clock
+    past the close of the specification ("late")."""
     params = PARAMS
     check(offset >= NEAREST_OFFSET, f"offset {offset} below the nearest spurious edge {NEAREST_OFFSET}")
     scenario = start_scenario(params)
     wave = scenario.wave
-    count = params.lock_count + 2 + LOCKED_EDGES
-    edges_ps = list(wave.clock(FIRST_EDGE, float(base), count).tolist())
     lowered = base - step
-    k_at = FIRST_EDGE + (count - 1) * base + lowered
-    edges_ps += wave.clock(k_at, float(lowered), 1).tolist()
-    # The spurious edge: the pin drops for GLITCH_LEN clocks inside the high phase of edge k
-    # and rises again offset clocks after edge k's rise as the filter shows them.
-    wave.glitch(k_at + GLITCH + (offset - NEAREST_OFFSET), float(GLITCH))
+    lock_index = params.lock_count + 1
+    if reference == "accepted":
+        count = lock_index + 1 + LOCKED_EDGES
+        first = FIRST_EDGE
+    else:
+        # The lock edge is the reference: its tick is made (the phase is chosen by the lock-edge
+        # rule), so that the first tick after it measures the interval from the reference's tick.
+        count = lock_index
+        first = FIRST_EDGE + lock_edge_shift(FIRST_EDGE + (count - 1) * base + lowered, base >> 1)
+    edges_ps = list(wave.clock(first, float(base), count).tolist())
+    ref_at = first + (count - 1) * base + lowered
+    edges_ps += wave.clock(ref_at, float(lowered), 1).tolist()
+    # The spurious edge: the pin drops for GLITCH_LEN clocks inside the high phase of the
+    # reference edge and rises again offset clocks after its rise as the filter shows them.
+    wave.glitch(ref_at + GLITCH + (offset - NEAREST_OFFSET), float(GLITCH))
 
-    # The specification's values after edge k's update.
+    # The specification's values before and after the reference's update.
     average = spec_average([base] * (count - 1) + [lowered])
     a_int = average >> FRAC_W
+    a_old = spec_average([base] * (count - 1)) >> FRAC_W
     w_new = half_width(a_int)
-    w_old = half_width(base)
-    k_seen = seen(edges_ps[-1])
-    k_tick = k_seen + 1
-    spurious_seen = k_seen + offset
-    close = k_seen + a_int + w_new
+    w_old = half_width(a_old)
+    check(
+        (w_new < w_old) == lowers_w,
+        f"test error: W {w_old} -> {w_new} at the reference, the case {'lowers' if lowers_w else 'keeps'} it",
+    )
+    ref_seen = seen(edges_ps[-1])
+    lock_edge = seen(edges_ps[lock_index])
+    ref_tick = ref_seen + 1
+    spurious_seen = ref_seen + offset
+    close = ref_seen + a_int + w_new
+    if reference == "lock":
+        check(lock_edge == ref_seen, "test error: the reference is not the lock edge")
+        check(lock_tick_made(lock_edge, a_old >> 1), f"test error: the lock edge in cycle {lock_edge} skips its tick")
     late_ps = None
     if after == "late":
-        late_at = k_at + a_int + w_new + 1
+        late_at = ref_at + a_int + w_new + 1
         late_ps = int(wave.clock(late_at, float(lowered), 4)[0])
         scenario.end = seen(late_ps) + 4 * lowered
     else:
-        scenario.end = close + 2 * a_int
+        scenario.end = close + 3 * a_int
+    # The fires from the close on, with the fraction from 0 at the re-phase and P = A: the
+    # closes of LOCKED (A is not updated in a disturbed period) and the held period of HOLDOVER.
+    fires = [int(fire) for fire in flywheel_fires(close, average, 4) if fire < scenario.end - 1]
+    # Bad events: the spurious edge, then every close. LOSS_COUNT of them lose the lock.
+    loss_count = params.loss_count
+    if loss_count == 1:
+        holdover_from = spurious_seen + 1
+    elif after == "stop" or loss_count == 2:
+        holdover_from = fires[loss_count - 2] + 1 if loss_count - 2 < len(fires) else None
+    else:
+        holdover_from = None
     dut._log.info(
-        "%s: period %d then %d; A_int %d -> %d, W %d -> %d; spurious edge %d clocks after edge k; "
-        "close due in cycle %d",
+        "%s: period %d then %d at the %s edge in cycle %d; A_int %d -> %d, W %d -> %d; spurious edge "
+        "%d clocks after it; close due in cycle %d",
         name,
         base,
         lowered,
-        base,
+        reference,
+        ref_seen,
+        a_old,
         a_int,
         w_old,
         w_new,
@@ -161,73 +165,104 @@ async def spurious_after_step(dut, name: str, offset: int, step: int, base: int,
         close,
     )
 
-    bench = CloseBench(dut, params)
-    await bench.start()
-    try:
-        WclkModel(params).run(scenario.stimulus())
-        defined = True
-    except ModelUndefined as undefined:
-        defined = False
-        dut._log.info("%s: the model leaves the run undefined after the spurious edge (%s)", name, undefined)
-    if defined:
-        trace, observed = await bench.run(scenario, name)
-    else:
-        check(offset < TRACKED_FROM, f"{name}: the model is undefined at offset {offset}")
-        trace, observed = await bench.run_partial(scenario, spurious_seen, name)
+    bench = WclkBench(dut, params)
+    trace, observed = await bench.run(scenario, name)
 
     check(
-        trace.average_at(k_seen + 1) == average,
-        f"{name}: the model's A after edge k is {trace.average_at(k_seen + 1)}, the specification's {average}",
+        trace.average_at(ref_seen + 1) == average,
+        f"{name}: the model's A after the reference is {trace.average_at(ref_seen + 1)}, the specification's "
+        f"{average}",
     )
-    lock_edge = seen(edges_ps[params.lock_count + 1])
     check(
         state_at(observed, lock_edge + 1) == State.LOCKED, f"{name}: not LOCKED after the lock edge (cycle {lock_edge})"
     )
-    check(k_tick in observed.ticks, f"{name}: no tick for the accepted edge k in cycle {k_tick}")
+    check(ref_tick in observed.ticks, f"{name}: no tick for the reference edge in cycle {ref_tick}")
     check(
         spurious_seen + 1 in observed.pulses["err_window"],
         f"{name}: no err_window in cycle {spurious_seen + 1} for the spurious edge; err_window in "
         f"{observed.pulses['err_window']}",
     )
-    # Gaps of LOCKED: at most A_int + W of the period they end in.
+    check(
+        state_at(observed, spurious_seen) == State.LOCKED,
+        f"{name}: state {state_at(observed, spurious_seen)} in the spurious edge's cycle, not LOCKED",
+    )
+    if holdover_from is not None:
+        check(
+            state_at(observed, holdover_from - 1) == State.LOCKED and state_at(observed, holdover_from) == State.HOLDOVER,
+            f"{name}: HOLDOVER due from cycle {holdover_from} (LOSS_COUNT {loss_count}); lock_state changes "
+            f"{observed.outputs['lock_state'][-4:]}",
+        )
+    # Gaps after a tick in LOCKED: at most A_int + W of the period they start in, also when the
+    # lock is lost before the next tick.
     ticks = observed.ticks
     for earlier, later in zip(ticks, ticks[1:]):
-        if earlier <= lock_edge + 1 or state_at(observed, later - 1) != State.LOCKED:
+        if earlier <= lock_edge or state_at(observed, earlier) != State.LOCKED:
             continue
-        bound = (a_int + w_new) if earlier >= k_tick else (base + w_old)
+        bound = (a_int + w_new) if earlier >= ref_tick else (a_old + w_old)
         check(
             later - earlier <= bound,
-            f"{name}: ticks in cycles {earlier} and {later}, {later - earlier} clocks apart in LOCKED, "
+            f"{name}: ticks in cycles {earlier} and {later}, {later - earlier} clocks apart after a tick in LOCKED, "
             f"the bound A_int + W is {bound}",
         )
-    after_k = [tick for tick in ticks if tick > k_tick]
-    check(bool(after_k), f"{name}: no tick after edge k's")
-    # The close: the missing-edge tick exactly A_int + W after edge k's tick, with err_missing.
+    after_ref = [tick for tick in ticks if tick > ref_tick]
+    check(bool(after_ref), f"{name}: no tick after the reference edge's")
+    # The close: the tick of the missing edge or of the first HOLDOVER fire exactly A_int + W
+    # after the reference's tick, with err_missing where the close is in LOCKED.
     check(
-        after_k[0] == close + 1,
-        f"{name}: the first tick after edge k's (cycle {k_tick}) is in cycle {after_k[0]}, "
-        f"{after_k[0] - k_tick} clocks later; the close of the specification is in cycle {close}, its tick "
-        f"A_int + W = {a_int} + {w_new} = {a_int + w_new} clocks after edge k's",
+        after_ref[0] == close + 1,
+        f"{name}: the first tick after the reference edge's (cycle {ref_tick}) is in cycle {after_ref[0]}, "
+        f"{after_ref[0] - ref_tick} clocks later; the close of the specification is in cycle {close}, its tick "
+        f"A_int + W = {a_int} + {w_new} = {a_int + w_new} clocks after the reference edge's",
     )
+    close_in_locked = loss_count > 1
     check(
-        close + 1 in observed.pulses["err_missing"],
-        f"{name}: no err_missing in cycle {close + 1}; err_missing in {observed.pulses['err_missing']}",
+        (close + 1 in observed.pulses["err_missing"]) == close_in_locked,
+        f"{name}: err_missing {'due' if close_in_locked else 'not due'} in cycle {close + 1} (close in "
+        f"{'LOCKED' if close_in_locked else 'HOLDOVER'}); err_missing in {observed.pulses['err_missing']}",
     )
     if late_ps is not None:
         late_seen = seen(late_ps)
         check(late_seen == close + 1, f"{name}: the late edge in cycle {late_seen}, not one past the close")
         # One past the close: out of the window (LOCKED) or an edge of HOLDOVER; no tick.
         check(late_seen + 1 not in ticks, f"{name}: a tick for the edge one clock past the close (cycle {late_seen})")
-    elif len(after_k) > 1 and state_at(observed, after_k[1] - 1) in (State.LOCKED, State.HOLDOVER):
-        gap = after_k[1] - after_k[0]
-        check(gap in (a_int, a_int + 1), f"{name}: {gap} clocks from the close to the next, P_int is {a_int}")
+        fires = fires[:1]
+    # One tick per fire: the word clock has stopped, so every tick after the reference's is a
+    # fire of the flywheel (a missing edge of LOCKED or a fire of HOLDOVER).
+    expected = [fire + 1 for fire in fires]
+    check(
+        after_ref[: len(expected)] == expected and (after == "late" or after_ref == expected),
+        f"{name}: ticks after the reference edge's {after_ref[:6]}, the fires of the specification's flywheel "
+        f"(P = A = {average}, the fraction from 0) tick in {expected}",
+    )
+    dut._log.info(
+        "%s: checked: %s edge in cycle %d (tick %d), A_int %d -> %d, W %d -> %d; spurious edge in cycle %d, "
+        "err_window in %d; %s; first tick after the reference's in cycle %d, %d = A_int + W clocks after it%s; "
+        "%d ticks at the flywheel's fires %s; compared with the model over %d cycles",
+        name,
+        reference,
+        ref_seen,
+        ref_tick,
+        a_old,
+        a_int,
+        w_old,
+        w_new,
+        spurious_seen,
+        spurious_seen + 1,
+        f"HOLDOVER from cycle {holdover_from}" if holdover_from is not None else "no loss due in the run",
+        after_ref[0],
+        after_ref[0] - ref_tick,
+        f", err_missing in {close + 1}" if close_in_locked else ", no err_missing",
+        len(expected),
+        expected,
+        scenario.end,
+    )
 
 
-def close_case(name: str, offset: int, step: int, base: int, after: str):
+def close_case(name: str, reference: str, offset: int, step: int, base: int, lowers_w: bool, after: str):
     async def run(dut):
-        await spurious_after_step(dut, name, offset, step, base, after)
+        await spurious_after_rephase(dut, name, reference, offset, step, base, lowers_w, after)
 
-    run.__doc__ = f"Spurious edge {offset} clocks after an accepted edge, period step {step}, then {after}."
+    run.__doc__ = f"Spurious edge {offset} clocks after the {reference} edge, period step {step}, then {after}."
     return cocotb.test(name=name)(run)
 
 
@@ -239,21 +274,32 @@ def offsets(glitch_len: int) -> list[int]:
 
 # Period steps: name, clocks as a function of W at the lock period.
 STEPS = {"step_1": lambda w: 1, "step_half_w": lambda w: w // 2, "step_w": lambda w: w}
+# A base period where W does not change: three clocks above the one where it steps.
+SAME_W_ABOVE = 3
 
 
-def case_list(glitch_len: int) -> list[tuple[str, int, str, int, str]]:
-    """(name, offset, step name, base-period offset, after): every offset with steps of 1, W / 2
-    and W clocks at the period where W steps; one case at a period where it does not (three
-    clocks above), and a late next edge at the nearest and the farthest offset."""
+def case_list(glitch_len: int) -> list[tuple[str, str, int, str, int, str]]:
+    """(name, reference, offset, step name, base-period offset, after): after an accepted edge,
+    every offset with steps of 1, W / 2 and W clocks at the period where W steps, one case at a
+    period where it does not, and a late next edge at the nearest and the farthest offset; after
+    the lock edge, every offset with a step of 1 where W steps and one where it does not."""
     allowed = offsets(glitch_len)
-    cases = [(f"offset_{o}_{s}", o, s, 0, "stop") for o in allowed for s in STEPS]
-    cases.append((f"offset_{allowed[0]}_step_1_same_w", allowed[0], "step_1", 3, "stop"))
-    cases.append((f"offset_{allowed[0]}_step_1_late", allowed[0], "step_1", 0, "late"))
-    cases.append((f"offset_{allowed[-1]}_step_1_late", allowed[-1], "step_1", 0, "late"))
+    cases = [(f"offset_{o}_{s}", "accepted", o, s, 0, "stop") for o in allowed for s in STEPS]
+    cases.append((f"offset_{allowed[0]}_step_1_same_w", "accepted", allowed[0], "step_1", SAME_W_ABOVE, "stop"))
+    cases.append((f"offset_{allowed[0]}_step_1_late", "accepted", allowed[0], "step_1", 0, "late"))
+    cases.append((f"offset_{allowed[-1]}_step_1_late", "accepted", allowed[-1], "step_1", 0, "late"))
+    cases += [(f"offset_{o}_step_1_lock_edge", "lock", o, "step_1", 0, "stop") for o in allowed]
+    cases.append((f"offset_{allowed[0]}_step_1_same_w_lock_edge", "lock", allowed[0], "step_1", SAME_W_ABOVE, "stop"))
     return cases
 
 
-for _name, _offset, _step, _above, _after in case_list(GLITCH):
+for _name, _reference, _offset, _step, _above, _after in case_list(GLITCH):
     globals()[_name] = close_case(
-        _name, _offset, STEPS[_step](half_width(lock_period())), lock_period() + _above, _after
+        _name,
+        _reference,
+        _offset,
+        STEPS[_step](half_width(lock_period())),
+        lock_period() + _above,
+        _above == 0,
+        _after,
     )

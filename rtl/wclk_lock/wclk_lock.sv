@@ -113,7 +113,6 @@ module wclk_lock
   wl_tick_gen #(
       .CLK_FREQ_HZ    (CLK_FREQ_HZ),
       .NOMINAL_RATE_HZ(NOMINAL_RATE_HZ),
-      .TOLERANCE      (TOLERANCE),
       .PERIOD_W       (PERIOD_W)
   ) u_tick_gen (
       .clk        (clk),

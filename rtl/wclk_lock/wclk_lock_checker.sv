@@ -1,8 +1,8 @@
 // Assertions on the wclk_lock top level: sample_tick only while enabled and
 // one clock wide, the tick spacing and gap guarantees, the first tick after
 // enabling, one tick per period in LOCKED and HOLDOVER, the stretched interval
-// at a loss, the state outputs, period and rate, and the error pulses. Bound to
-// wclk_lock.
+// at a loss, the first fire after a reference, the state outputs, period and
+// rate, and the error pulses. Bound to wclk_lock.
 module wclk_lock_checker #(
     parameter  int unsigned CLK_FREQ_HZ     = 300_000_000,
     parameter  int unsigned NOMINAL_RATE_HZ = 48_000,
@@ -76,6 +76,10 @@ module wclk_lock_checker #(
   logic lock_decided;
   int unsigned stretch_limit;
   int unsigned gap_limit;
+  // Cycles since the last accepted edge or lock edge (1 in the cycle after it), and that
+  // the flywheel has not fired since it while running.
+  int unsigned since_ref;
+  logic ref_open;
   // The last state before ACQUIRE was HOLDOVER.
   logic origin_holdover;
   // The last tick followed a reference (an accepted edge or the lock edge).
@@ -119,6 +123,8 @@ module wclk_lock_checker #(
       ref_decided <= 1'b0;
       lock_decided <= 1'b0;
       last_tick_ref <= 1'b0;
+      since_ref <= 0;
+      ref_open <= 1'b0;
     end else begin
       prev_state   <= lock_state;
       p_int_prev   <= p_int;
@@ -162,6 +168,18 @@ module wclk_lock_checker #(
       end
       if (lock_state != ACQUIRE) begin
         origin_holdover <= lock_state == HOLDOVER;
+      end
+      if (run && (accept || lock_edge)) begin
+        since_ref <= 1;
+      end else if (since_ref < COUNT_MAX) begin
+        since_ref <= since_ref + 1;
+      end
+      if (!run) begin
+        ref_open <= 1'b0;
+      end else if (accept || lock_edge) begin
+        ref_open <= 1'b1;
+      end else if (fire) begin
+        ref_open <= 1'b0;
       end
     end
   end
@@ -231,6 +249,15 @@ module wclk_lock_checker #(
       sample_tick && err_missing && last_tick_ref && have_tick |-> gap == ref_win_hi)
     else $error("missing-edge tick %0d clocks after the reference's, A_int + W is %0d", gap,
                 ref_win_hi);
+
+  // The first fire after a reference comes A_int + W of that reference after it, and no
+  // fire comes before, whatever the state in between: the window close in LOCKED, the first
+  // fire of a HOLDOVER (and of its ACQUIRE) entered before that close, even by a loss within
+  // the cycles in which the window registers still follow the reference's update.
+  a_first_fire: assert property (@(posedge clk) disable iff (!rst_n)
+      run && ref_open |-> fire == (since_ref == ref_win_hi))
+    else $error("fire %0b %0d clocks after the reference in state %0d, A_int + W is %0d", fire,
+                since_ref, lock_state, ref_win_hi);
 
   a_locked: assert property (@(posedge clk) disable iff (!rst_n)
       locked == (lock_state == LOCKED))

@@ -7,9 +7,6 @@ module wl_tick_gen
 #(
     parameter int unsigned CLK_FREQ_HZ     = 300_000_000,
     parameter int unsigned NOMINAL_RATE_HZ = 48_000,
-    // The window's tolerance: the flywheel follows the bounds of
-    // wl_period_meas, and the bound checker recomputes them from the average.
-    parameter int unsigned TOLERANCE       = 8,
     parameter int unsigned PERIOD_W        = 16
 ) (
     input  logic           clk,

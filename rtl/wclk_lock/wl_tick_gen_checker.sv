@@ -1,11 +1,9 @@
 // Assertions on wl_tick_gen: the tick rule, the flywheel's start, step,
-// countdown and re-phasing, its first fire after a re-phase, the period it
-// follows, since_tick, and one tick per fire outside LOCKED. Bound to
-// wl_tick_gen.
+// countdown and re-phasing, the period it follows, since_tick, and one tick
+// per fire outside LOCKED. Bound to wl_tick_gen.
 module wl_tick_gen_checker #(
     parameter  int unsigned CLK_FREQ_HZ     = 300_000_000,
     parameter  int unsigned NOMINAL_RATE_HZ = 48_000,
-    parameter  int unsigned TOLERANCE       = 8,
     parameter  int unsigned PERIOD_W        = 16,
     localparam int unsigned FRAC_W          = 8,
     localparam int unsigned AVG_W           = PERIOD_W + FRAC_W
@@ -36,9 +34,6 @@ module wl_tick_gen_checker #(
   localparam longint unsigned NOM_FX =
       (64'(CLK_FREQ_HZ) * (64'd1 << FRAC_W) + 64'(NOMINAL_RATE_HZ / 2)) / 64'(NOMINAL_RATE_HZ);
   localparam longint unsigned NOM_INT = NOM_FX >> FRAC_W;
-  localparam int unsigned WINDOW_MARGIN = 2;
-  localparam int unsigned TOL_SHIFT = 10;
-  localparam int unsigned COUNT_MAX = 32'hffff_ffff;
 
   logic                       exp_tick;
   logic                       stepping;
@@ -51,14 +46,6 @@ module wl_tick_gen_checker #(
   // previous average; and whether the flywheel has fired since the re-phase.
   logic                       settling;
   logic                       closed;
-  // A_int + W by the window formulas from this cycle's average; its value for the last
-  // re-phase, taken in the cycle after it (the first to show the re-phase's update of the
-  // average, and before any later seed or update); the cycles since that re-phase (1 in the
-  // cycle after it), saturating.
-  int unsigned                a_int;
-  int unsigned                spec_close;
-  int unsigned                rephase_close;
-  int unsigned                since_rephase;
   // A fire outside LOCKED has happened and the flywheel has run on its own since, and
   // the ticks seen since that fire.
   logic                       fire_chain;
@@ -71,15 +58,11 @@ module wl_tick_gen_checker #(
   assign step_count = 64'(period[AVG_W-1:FRAC_W]) + 64'(frac_sum[FRAC_W]) - 1;
   assign free_fire = run && fire && !in_locked && !lock;
   assign settling = (rephase_age != '0) && (rephase_age < 3'd4);
-  assign a_int = 32'(avg[AVG_W-1:FRAC_W]);
-  assign spec_close = a_int + WINDOW_MARGIN + ((a_int * TOLERANCE) >> TOL_SHIFT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rephase_age <= '0;
       closed <= 1'b0;
-      rephase_close <= 0;
-      since_rephase <= 0;
       fire_chain <= 1'b0;
       ticks_since_fire <= '0;
     end else begin
@@ -94,14 +77,6 @@ module wl_tick_gen_checker #(
         closed <= 1'b0;
       end else if (run && fire) begin
         closed <= 1'b1;
-      end
-      if (rephase_age == 3'd1) begin
-        rephase_close <= spec_close;
-      end
-      if (run && (accept || lock)) begin
-        since_rephase <= 1;
-      end else if (since_rephase != COUNT_MAX) begin
-        since_rephase <= since_rephase + 1;
       end
       if (!run || start || in_locked || lock) begin
         fire_chain <= 1'b0;
@@ -165,14 +140,6 @@ module wl_tick_gen_checker #(
     else $error("fw_count %0d before the close after a re-phase, A_int + W - count = %0d", fw_count,
                 win_hi - count);
 
-  // In every state the first fire after a re-phase is A_int + W of that re-phase's average
-  // after its cycle, and no fire comes before: in LOCKED the close, in a HOLDOVER entered
-  // before it the first fire there.
-  a_first_fire: assert property (@(posedge clk) disable iff (!rst_n)
-      run && !closed && rephase_age >= 3'd2 |-> fire == (since_rephase == rephase_close))
-    else $error("fire %0b %0d clocks after a re-phase, A_int + W = %0d", fire, since_rephase,
-                rephase_close);
-
   a_period_follows_avg: assert property (@(posedge clk) disable iff (!rst_n)
       run && (in_locked || lock) |=> period == $past(avg))
     else $error("P %0d in LOCKED, A one clock before %0d", period, $past(avg));
@@ -202,7 +169,6 @@ endmodule
 bind wl_tick_gen wl_tick_gen_checker #(
     .CLK_FREQ_HZ    (CLK_FREQ_HZ),
     .NOMINAL_RATE_HZ(NOMINAL_RATE_HZ),
-    .TOLERANCE      (TOLERANCE),
     .PERIOD_W       (PERIOD_W)
 ) u_wl_tick_gen_checker (
     .clk        (clk),

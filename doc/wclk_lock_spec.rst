@@ -775,7 +775,9 @@ assert:
   *Guarantees* while enabled; a lock edge's tick that shortens an interval at
   most the flywheel's own interval (``A_int + W`` of the reference when the
   earlier tick followed an accepted edge or the lock edge, ``P_int + 1`` when
-  it was a fire);
+  it was a fire); in every state the first fire after an accepted edge or
+  the lock edge ``A_int + W`` (the settled bound, from the average) cycles
+  after that edge's cycle, and no fire before it;
   ``locked`` and ``holdover`` agree with ``lock_state`` (``holdover`` in
   ACQUIRE only when it came from HOLDOVER); ``period`` 0 and ``rate``
   ``RATE_NONE`` when neither was set in the cycle before; ``rate`` legal;
@@ -805,9 +807,8 @@ assert:
   a fire (outside the lock edge) or a lock edge that passes the rule, and no
   other time; through the third cycle after a re-phase, whatever the state,
   ``fw_count`` follows ``win_hi - count - 1``, and from the fourth cycle until
-  the flywheel fires ``fw_count = win_hi - count`` in LOCKED; in every state
-  the first fire after a re-phase comes ``A_int + W`` (the settled bound)
-  cycles after the re-phase's cycle; ``fw_frac`` 0 after a re-phase; a step by
+  the flywheel fires ``fw_count = win_hi - count`` in LOCKED; ``fw_frac`` 0
+  after a re-phase; a step by
   the formula; ``P`` = ``NOM_FX`` after start, following ``avg`` in LOCKED and
   constant otherwise; ``since_tick`` consistent with ``sample_tick``; exactly
   one tick between two closes in HOLDOVER.

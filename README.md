@@ -226,14 +226,17 @@ What works on main today.
   glitches, missing edges, dropouts into holdover and back, a 48 to 44.1 kHz step, clocks out
   of range, enable and reset in every state, a run of over 1,000 periods, a lock edge that
   falls on a flywheel tick with a word clock below half the free-run rate, a spurious edge just
-  after an accepted edge in LOCKED (the close stays at the settled A_int + W), a loss, a
+  after an accepted edge or the lock edge in LOCKED (the close stays at the settled
+  A_int + W, and so does the first HOLDOVER fire where that edge loses the lock), a loss, a
   re-acquisition and a lock edge within one flywheel interval, and a start from unreset
   average, flywheel and window registers deposited at extreme values (an average below 2
   clocks among them).
-- Timing at 300 MHz (`make synth`, flat): defaults +2163.7 ps, 1,811 cells, 249 um²; at
+- Timing at 300 MHz (`make synth`, flat): defaults +2157.2 ps, 1,845 cells, 253 um²; at
   CLK_FREQ_HZ 600 MHz, NOMINAL_RATE_HZ 192 kHz, PERIOD_W 24, TOLERANCE 127 (the widest
-  datapath) +2012.8 ps, 3,311 cells, 443 um². The worst path runs from `enable` into the
-  flywheel's countdown.
+  datapath) +2064.7 ps, 3,684 cells, 477 um². The worst path runs from `enable` into
+  `since_tick` at the defaults and into the flywheel's countdown at the wide set. Before the
+  countdown's tracking was tied to the re-phase (one flip-flop more) the same runs gave
+  1,811 and 3,311 cells: synthesis maps the countdown's next-value logic differently.
 - `make formal`: at 50 MHz against 192 kHz (PERIOD_W 16) with any word clock, enable and reset,
   by k-induction (k = 4) at two sets of counts: no tick while OFF, after reset or after disable,
   only the state table's transitions (ACQUIRE back to its origin only), `locked` and `holdover`
@@ -241,20 +244,21 @@ What works on main today.
   wide and only in the states the specification names; with no word clock, the free-run tick
   timing (one clock wide, at least 64 clocks apart, the first tick `NOM_INT` clocks after enable,
   no gap above the bound). The tick timing with a word clock is not proved (see the known issues).
-- `make coverage BLOCKS=wclk_lock` (about 3 minutes on 2 workers): every unit at 100 % of its
-  line and branch points but the waived ones (`tb/wclk_lock/coverage_waivers.txt`: 13 points of
-  package functions evaluated only at elaboration, the state machine's unreachable `default`
-  arm); toggle coverage 98.4 %.
+- `make coverage BLOCKS=wclk_lock` (about 7 minutes on 3 workers, on a machine running other
+  builds beside it): every unit at 100 % of its line and branch points but the waived ones
+  (`tb/wclk_lock/coverage_waivers.txt`: 13 points of package functions evaluated only at
+  elaboration, the state machine's unreachable `default` arm); toggle coverage 99.0 %.
 - `make mutants MUTANT_BLOCKS=wclk_lock` (about 3.5 minutes, two at once): 16 deliberate test
   bugs over every unit (8 control, 8 datapath), 16 killed, all by a bound checker; one first
   survived (a glitch pulse's clear lost) and is killed by the glitch-burst test added for it.
 - Layout at the defaults (`make pnr PNR_RUNS=wclk_lock_default`, same settings as `tdm_port`,
-  three threads, beside the layout of `snap_select`'s defaults): 1,771 cells (232 flip-flops),
-  setup WNS +2138.5 ps at WC and +2441.8 ps at BC, hold WNS +73.3 ps at WC and +36.2 ps at BC,
-  TNS 0 in all four, 612 um² of core at 42 %, 0 DRC and 0 antenna violations after
-  detailed route, clock skew 10.4 / 19.9 ps (setup / hold), 0.159 / 0.250 mW (WC / BC, the
+  three threads, on a machine running other builds beside it): 1,780 cells (233 flip-flops),
+  setup WNS +2029.6 ps at WC and +2394.2 ps at BC, hold WNS +76.7 ps at WC and +37.5 ps at BC,
+  TNS 0 in all four, 622 um² of core at 41 %, 0 DRC and 0 antenna violations after
+  detailed route, clock skew 13.2 / 21.6 ps (setup / hold), 0.161 / 0.253 mW (WC / BC, the
   flow's default activity), `sample_tick` from its register to the port through one buffer
-  with +2412.7 ps; 1.93 GB peak memory, 488 s.
+  with +2413.3 ps; 1.88 GB peak memory, 662 s. The worst setup path at WC runs from `enable`
+  into `since_tick`.
 
 ### Which tests run at which parameter set
 
@@ -296,8 +300,11 @@ LOCK_COUNT 1, LOSS_COUNT 1, TOLERANCE 1, GLITCH_LEN 16; `test_wclk_params.py` (i
 parameters stop elaboration); `test_wclk_timeouts.py` (an acquisition from holdover that times out,
 silences longer than the period counter's range; defaults and 44.1 kHz); `test_wclk_glitch_bursts.py`
 (bursts of glitches one or two samples apart; defaults and GLITCH_LEN 16); `test_wclk_close.py`
-(a spurious edge 2 to 9 clocks after an accepted edge in LOCKED, with period steps that lower W
-and a next edge one clock past the close; at 50 MHz with GLITCH_LEN 1 and at the defaults);
+(a spurious edge 2 to 9 clocks after an accepted edge or the lock edge in LOCKED, with period
+steps that lower W and a next edge one clock past the close, compared with the model over the
+whole run; at 50 MHz with GLITCH_LEN 1, at the defaults, and at two sets where that edge loses
+the lock: GLITCH_LEN 1 with LOSS_COUNT 1, and 50 MHz with 8 kHz nominal, TOLERANCE 1,
+GLITCH_LEN 1 and LOSS_COUNT 1);
 `test_wclk_relock.py` (a loss, a re-acquisition by a faster word clock and a lock edge before
 the flywheel's fire, so that the tick before the lock edge was made in LOCKED: lock edges from
 P_int + 1 to just past the window close; at the defaults, at the 600 MHz set and at the
@@ -339,19 +346,6 @@ One list, a line and a reason each.
   converge, so that task is left out; simulation checks those bounds. The proofs also leave out
   `wclk_lock`'s lower gap bound of half a period, `tdm_rx`'s 64-clock spacing of `rx_frame` (it
   needs the pin-timing assumptions) and the value of each `sdout` bit.
-- `wclk_lock`: at GLITCH_LEN 1 and LOSS_COUNT 1, an accepted edge that lowers W followed two
-  clocks later by a rejected edge that loses lock gives a first HOLDOVER fire one clock late,
-  at the previous W. Probe runs outside the suite show it: at 50 MHz, 8 kHz nominal,
-  TOLERANCE 1, with an accepted edge that takes A_int from 2048 to 2047 and W from 4 to 3, the
-  fire came 2051 clocks after the last tick, one past A_int + W; the tests of
-  `test_wclk_close.py` at 300 MHz and 48 kHz with GLITCH_LEN 1 and LOSS_COUNT 1 gave 6322
-  clocks against 6321. In both the top checker's `a_gap_bound` fired. The specification gives
-  no other bound for an interval that starts at a tick in LOCKED and ends in HOLDOVER, so the
-  design breaks its A_int + W by one clock there; it is not mended, and no test of the suite
-  runs those parameter sets with that input. The
-  model leaves the countdown after an edge within three clocks of the reference undefined, so
-  the directed tests near that case (`test_wclk_close.py`) check the design against the
-  specification's guarantees and the checkers, not against the model.
 - `make coverage` measures no expression, condition or FSM coverage; four of its bins are hit by
   three runs or fewer (named in its report), so a change to those tests can lose them; the
   cover module reads internal signals of take control and crossfade control, so renaming them

@@ -1,16 +1,19 @@
 """Directed cocotb tests of wclk_lock: a spurious edge a few clocks after an accepted edge or the
-lock edge in LOCKED, just after a lower period has lowered the average and W. Each case compares
-the whole run with the model and checks the specification's figures from the stimulus: the close
-(or the first HOLDOVER fire) A_int + W after the reference's tick, one tick per fire after it,
-the state changes, and the gaps after a tick in LOCKED.
+lock edge in LOCKED, just after that edge's update has changed the average and W: a lower period
+that lowers them, or a climb of the average that the reference takes across a whole clock where
+W steps up. Each case compares the whole run with the model and checks the specification's
+figures from the stimulus: the close (or the first HOLDOVER fire) A_int + W after the
+reference's tick, one tick per fire after it, the state changes, and the gaps after a tick in
+LOCKED.
 """
 
 from __future__ import annotations
 
 import cocotb
+import numpy as np
 
 from wclk_env import WclkBench, check, params_from_env, state_at
-from wclk_model import AVG_SHIFT, FRAC_W, TOL_SHIFT, WINDOW_MARGIN, State, WclkModel, flywheel_fires
+from wclk_model import AVG_SHIFT, FRAC_W, MIN_PERIOD, TOL_SHIFT, WINDOW_MARGIN, State, WclkModel, flywheel_fires
 from wclk_stimulus import sample_edge, start_scenario, to_ps
 
 PARAMS = params_from_env()
@@ -84,45 +87,121 @@ def lock_tick_made(lock_seen: int, half: int) -> bool:
     return lock_seen + 1 in ticks or lock_seen - max(tick for tick in ticks if tick <= lock_seen) >= half
 
 
+def lowering_periods(reference: str, step: int, base: int) -> list[int]:
+    """The periods of a lowering case, from the seed to the reference's: the whole period base,
+    then base - step at the reference, an accepted edge after LOCKED_EDGES periods of LOCKED
+    ("accepted") or the lock edge itself ("lock")."""
+    lock_index = PARAMS.lock_count + 1
+    count = lock_index + 1 + LOCKED_EDGES if reference == "accepted" else lock_index
+    return [base] * (count - 1) + [base - step]
+
+
+# Updates of the average at most in the climb of a raise case after an accepted edge (after
+# the lock edge the climb has the LOCK_COUNT updates of the acquisition): a bound on its length.
+CLIMB_LIMIT = 64
+
+
+def w_step_periods(start: int):
+    """The whole periods M from start on at which W steps up: W(M) = W(M - 1) + 1."""
+    for period in range(max(start, MIN_PERIOD + 1), PARAMS.max_period + 1):
+        if half_width(period) > half_width(period - 1):
+            yield period
+
+
+def climb_updates(low: int, high: int, limit: int) -> int | None:
+    """The updates with a period high, after a seed with low, up to the first whose update
+    takes A_int above low (None beyond limit), by the specification's IIR."""
+    for updates in range(1, limit + 1):
+        if spec_average([low] + [high] * updates) >> FRAC_W > low:
+            return updates
+    return None
+
+
+def raising_periods(reference: str) -> tuple[list[int], int, int, int] | None:
+    """The periods of a raise case, from the seed to the reference's, and (low, high, climb).
+
+    A_int rises at an update only when the average crosses a whole clock upwards, and an update
+    moves A by (M - A) / 2^K, at most W / 64 clocks for a period M in the window: the average
+    has to climb towards that whole clock first. So the word clock runs at a whole period low,
+    one below a period where W steps up, then at high = low + W - 1 (in the window, one clock
+    inside its bound, so that no edge falls on the close) for as many periods as take A_int to
+    low + 1 at the last of them, the reference: an accepted edge at least LOCKED_EDGES periods
+    after the lock edge (the climb may start in ACQUIRE), or the lock edge, whose climb has at
+    most the LOCK_COUNT updates of the acquisition. The first period where W steps, from the
+    lowering cases' lock_period() up, at which the climb fits is taken. At TOLERANCE 8 (W near
+    50 at 300 MHz and 48 kHz, 9 at 50 MHz and 48 kHz) the climb is two or nine periods at
+    lock_period(). At 50 MHz with TOLERANCE 1, W is 2 there and a climb one clock inside it
+    takes 390 updates; the accepted edge's climb runs at 2047 (W 3 -> 4, 44 updates), the lock
+    edge's within LOCK_COUNT 8 at 9215 (W 10 -> 11, 8 updates). None when no period up to
+    MAX_PERIOD gives a climb within the bound (for the lock edge, with A_int >> 1 below the
+    free-run interval, so that the lock edge's tick can be made): the case then fails."""
+    lock_index = PARAMS.lock_count + 1
+    limit = CLIMB_LIMIT if reference == "accepted" else PARAMS.lock_count
+    for raised in w_step_periods(lock_period()):
+        low = raised - 1
+        high = low + half_width(low) - 1
+        if high > PARAMS.max_period or (reference == "lock" and low >> 1 >= PARAMS.nom_int):
+            return None
+        climb = climb_updates(low, high, limit)
+        if climb is None:
+            continue
+        total = max(lock_index + 1 + LOCKED_EDGES, climb + 1) if reference == "accepted" else lock_index
+        return [low] * (total - climb) + [high] * climb, low, high, climb
+    return None
+
+
+def runs(periods: list[int]) -> str:
+    """The periods as runs: "6271 x 11, 6320 x 2"."""
+    parts: list[list[int]] = []
+    for period in periods:
+        if parts and parts[-1][0] == period:
+            parts[-1][1] += 1
+        else:
+            parts.append([period, 1])
+    return ", ".join(f"{period} x {count}" for period, count in parts)
+
+
 async def spurious_after_rephase(
-    dut, name: str, reference: str, offset: int, step: int, base: int, lowers_w: bool, after: str
+    dut, name: str, reference: str, offset: int, periods: list[int], w_change: str, after: str
 ) -> None:
-    """Lock at a whole period base and lower it by step at the reference: an accepted edge k
-    after LOCKED_EDGES periods of LOCKED ("accepted"), or the lock edge itself ("lock"); the
-    average, and W where base is lock_period(), drop there. A spurious edge comes offset clocks
-    after the reference; then the word clock stops ("stop") or gives its next edge one clock
-    past the close of the specification ("late")."""
+    """Lock with whole periods (the first seeds the average) whose last is the reference's: an
+    accepted edge after the lock edge ("accepted"), or the lock edge itself ("lock"); its
+    update lowers W, keeps it or raises it (w_change "lower", "same", "raise"). A spurious edge
+    comes offset clocks after the reference; then the word clock stops ("stop") or gives its
+    next edge one clock past the close of the specification ("late")."""
     params = PARAMS
     check(offset >= NEAREST_OFFSET, f"offset {offset} below the nearest spurious edge {NEAREST_OFFSET}")
     scenario = start_scenario(params)
     wave = scenario.wave
-    lowered = base - step
     lock_index = params.lock_count + 1
+    # The specification's values before and after the reference's update.
+    average = spec_average(periods)
+    a_int = average >> FRAC_W
+    a_old = spec_average(periods[:-1]) >> FRAC_W
+    w_new = half_width(a_int)
+    w_old = half_width(a_old)
+    w_changed = {"lower": w_new < w_old, "same": w_new == w_old, "raise": w_new > w_old and a_int > a_old}
+    check(
+        w_changed[w_change],
+        f"test error: A_int {a_old} -> {a_int}, W {w_old} -> {w_new} at the reference; the case should {w_change} W",
+    )
+    offsets_from_first = np.concatenate([[0.0], np.cumsum(periods, dtype=np.float64)])
     if reference == "accepted":
-        count = lock_index + 1 + LOCKED_EDGES
+        check(len(periods) >= lock_index + 1, "test error: the reference is not after the lock edge")
         first = FIRST_EDGE
     else:
         # The lock edge is the reference: its tick is made (the phase is chosen by the lock-edge
         # rule), so that the first tick after it measures the interval from the reference's tick.
-        count = lock_index
-        first = FIRST_EDGE + lock_edge_shift(FIRST_EDGE + (count - 1) * base + lowered, base >> 1)
-    edges_ps = list(wave.clock(first, float(base), count).tolist())
-    ref_at = first + (count - 1) * base + lowered
-    edges_ps += wave.clock(ref_at, float(lowered), 1).tolist()
+        check(len(periods) == lock_index, "test error: the reference is not the lock edge")
+        first = FIRST_EDGE + lock_edge_shift(FIRST_EDGE + float(offsets_from_first[-1]), a_old >> 1)
+    # Each edge high for half the period before it (the first for half the seed's).
+    widths = np.array([periods[0], *periods], dtype=np.float64) / 2
+    edges_ps = wave.pulses(first + offsets_from_first, widths).tolist()
+    ref_at = first + float(offsets_from_first[-1])
     # The spurious edge: the pin drops for GLITCH_LEN clocks inside the high phase of the
     # reference edge and rises again offset clocks after its rise as the filter shows them.
     wave.glitch(ref_at + GLITCH + (offset - NEAREST_OFFSET), float(GLITCH))
 
-    # The specification's values before and after the reference's update.
-    average = spec_average([base] * (count - 1) + [lowered])
-    a_int = average >> FRAC_W
-    a_old = spec_average([base] * (count - 1)) >> FRAC_W
-    w_new = half_width(a_int)
-    w_old = half_width(a_old)
-    check(
-        (w_new < w_old) == lowers_w,
-        f"test error: W {w_old} -> {w_new} at the reference, the case {'lowers' if lowers_w else 'keeps'} it",
-    )
     ref_seen = seen(edges_ps[-1])
     lock_edge = seen(edges_ps[lock_index])
     ref_tick = ref_seen + 1
@@ -134,8 +213,8 @@ async def spurious_after_rephase(
     late_ps = None
     if after == "late":
         late_at = ref_at + a_int + w_new + 1
-        late_ps = int(wave.clock(late_at, float(lowered), 4)[0])
-        scenario.end = seen(late_ps) + 4 * lowered
+        late_ps = int(wave.clock(late_at, float(periods[-1]), 4)[0])
+        scenario.end = seen(late_ps) + 4 * periods[-1]
     else:
         scenario.end = close + 3 * a_int
     # The fires from the close on, with the fraction from 0 at the re-phase and P = A: the
@@ -150,13 +229,14 @@ async def spurious_after_rephase(
     else:
         holdover_from = None
     dut._log.info(
-        "%s: period %d then %d at the %s edge in cycle %d; A_int %d -> %d, W %d -> %d; spurious edge "
-        "%d clocks after it; close due in cycle %d",
+        "%s: periods %s, the last at the %s edge in cycle %d; A %d/256 -> %d/256, A_int %d -> %d, W %d -> %d; "
+        "spurious edge %d clocks after it; close due in cycle %d",
         name,
-        base,
-        lowered,
+        runs(periods),
         reference,
         ref_seen,
+        spec_average(periods[:-1]),
+        average,
         a_old,
         a_int,
         w_old,
@@ -258,11 +338,14 @@ async def spurious_after_rephase(
     )
 
 
-def close_case(name: str, reference: str, offset: int, step: int, base: int, lowers_w: bool, after: str):
-    async def run(dut):
-        await spurious_after_rephase(dut, name, reference, offset, step, base, lowers_w, after)
+def close_case(name: str, reference: str, offset: int, periods, w_change: str, after: str, what: str):
+    """A cocotb test of one case; periods None (no stimulus found) fails it."""
 
-    run.__doc__ = f"Spurious edge {offset} clocks after the {reference} edge, period step {step}, then {after}."
+    async def run(dut):
+        check(periods is not None, f"{name}: test error: no stimulus for {what}")
+        await spurious_after_rephase(dut, name, reference, offset, periods, w_change, after)
+
+    run.__doc__ = f"Spurious edge {offset} clocks after the {reference} edge, {what}, then {after}."
     return cocotb.test(name=name)(run)
 
 
@@ -293,13 +376,38 @@ def case_list(glitch_len: int) -> list[tuple[str, str, int, str, int, str]]:
     return cases
 
 
+def raise_case_list(glitch_len: int) -> list[tuple[str, str, int]]:
+    """(name, reference, offset): a climb that raises W at the reference (raising_periods), after
+    an accepted edge and after the lock edge, at every offset of offsets(); the word clock stops
+    after the spurious edge. The runners choose among them per parameter set."""
+    allowed = offsets(glitch_len)
+    cases = [(f"offset_{o}_raise_w", "accepted", o) for o in allowed]
+    cases += [(f"offset_{o}_raise_w_lock_edge", "lock", o) for o in allowed]
+    return cases
+
+
 for _name, _reference, _offset, _step, _above, _after in case_list(GLITCH):
+    _w = half_width(lock_period())
     globals()[_name] = close_case(
         _name,
         _reference,
         _offset,
-        STEPS[_step](half_width(lock_period())),
-        lock_period() + _above,
-        _above == 0,
+        lowering_periods(_reference, STEPS[_step](_w), lock_period() + _above),
+        "lower" if _above == 0 else "same",
         _after,
+        f"period step {STEPS[_step](_w)}",
+    )
+
+RAISING = {reference: raising_periods(reference) for reference in ("accepted", "lock")}
+for _name, _reference, _offset in raise_case_list(GLITCH):
+    _found = RAISING[_reference]
+    globals()[_name] = close_case(
+        _name,
+        _reference,
+        _offset,
+        None if _found is None else _found[0],
+        "raise",
+        "stop",
+        "a climb of the average that raises W"
+        + ("" if _found is None else f" (periods {_found[1]}, then {_found[3]} of {_found[2]})"),
     )

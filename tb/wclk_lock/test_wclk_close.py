@@ -1,7 +1,8 @@
 """pytest runners of the wclk_lock tests of a spurious edge just after an accepted edge or the
-lock edge in LOCKED (cocotb_wclk_close): at the 50 MHz set of GLITCH_LEN 1 and at the defaults,
-on the builds of test_wclk_lock, and at two sets of GLITCH_LEN 1 and LOSS_COUNT 1 of their own,
-where that edge loses the lock within three clocks of the reference.
+lock edge in LOCKED (cocotb_wclk_close), whose update lowers W or raises it: at the 50 MHz set of
+GLITCH_LEN 1 and at the defaults, on the builds of test_wclk_lock, and at two sets of GLITCH_LEN 1
+and LOSS_COUNT 1 of their own, where that edge loses the lock within three clocks of the
+reference.
 """
 
 import pytest
@@ -33,6 +34,15 @@ def close_tests(glitch_len: int) -> tuple[str, ...]:
     return tuple(names)
 
 
+def raise_tests(accepted_offsets: tuple[int, ...], lock_offsets: tuple[int, ...]) -> tuple[str, ...]:
+    """The cocotb tests of cocotb_wclk_close whose reference raises W (a climb of the average
+    across a whole clock where W steps up): after an accepted edge and after the lock edge, each
+    at the offsets given."""
+    names = [f"offset_{offset}_raise_w" for offset in accepted_offsets]
+    names += [f"offset_{offset}_raise_w_lock_edge" for offset in lock_offsets]
+    return tuple(names)
+
+
 GLITCH_1 = "clk_50m_nominal_8k_glitch_1_lock_255_loss_4"
 # GLITCH_LEN 1 with LOSS_COUNT 1: a spurious edge two or three clocks after the reference loses
 # the lock there. At 300 MHz and 48 kHz nominal, the other parameters at their defaults, W steps
@@ -40,16 +50,23 @@ GLITCH_1 = "clk_50m_nominal_8k_glitch_1_lock_255_loss_4"
 # nominal and TOLERANCE 1 W is 3 or 2 clocks, so that one clock is a third of it.
 LOSS_1 = "glitch_1_loss_1"
 LOSS_1_TOL_1 = "clk_50m_nominal_8k_tol_1_glitch_1_loss_1"
+# The cases whose reference raises W: at LOSS_COUNT 1, where the spurious edge loses the lock,
+# after an accepted edge with that edge two and three clocks after it (within the three cycles
+# where the countdown tracks the bound) and four (the first cycle after them), and after the
+# lock edge two and three; at LOSS_COUNT 4 and at the defaults, where it disturbs the period,
+# after an accepted edge at the nearest offset, and at the defaults after the lock edge too (the
+# 50 MHz set's lock edge comes after 256 periods).
+LOSS_1_RAISES = raise_tests((2, 3, 4), (2, 3))
 PARAM_SETS = {
     GLITCH_1: (
         Params(clk_freq_hz=50_000_000, nominal_rate_hz=8_000, glitch_len=1, lock_count=255, loss_count=4),
-        close_tests(1),
+        close_tests(1) + raise_tests((2,), ()),
     ),
-    "defaults": (Params(), close_tests(4)),
-    LOSS_1: (Params(glitch_len=1, loss_count=1), close_tests(1)),
+    "defaults": (Params(), close_tests(4) + raise_tests((8,), (8,))),
+    LOSS_1: (Params(glitch_len=1, loss_count=1), close_tests(1) + LOSS_1_RAISES),
     LOSS_1_TOL_1: (
         Params(clk_freq_hz=50_000_000, nominal_rate_hz=8_000, tolerance=1, glitch_len=1, loss_count=1),
-        close_tests(1),
+        close_tests(1) + LOSS_1_RAISES,
     ),
 }
 # The seed of the random initial state: on the builds of test_wclk_lock another one than its

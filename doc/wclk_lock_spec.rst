@@ -906,11 +906,12 @@ The 600 MHz set also runs a lock edge that falls on a flywheel fire with an
 8 kHz word clock (below half the free-run rate). Directed tests add an
 acquisition from HOLDOVER that times out and silences longer than the period
 counter's range, bursts of glitches one or two samples apart, and a spurious
-edge 2 to 9 clocks after an accepted edge in LOCKED with period steps that
-lower W (the close of the disturbed period at the settled ``A_int + W``),
-also at ``GLITCH_LEN`` 1 with ``LOSS_COUNT`` 1, where that edge loses the
-lock two or three clocks after an accepted edge or the lock edge (the first
-HOLDOVER fire at the settled close), a
+edge 2 to 9 clocks after an accepted edge or the lock edge in LOCKED whose
+update lowers W (period steps), keeps it, or raises it (a climb of the
+average across a whole clock where W steps up): the close of the disturbed
+period at the settled ``A_int + W``, also at ``GLITCH_LEN`` 1 with
+``LOSS_COUNT`` 1, where that edge loses the lock two or three clocks after
+the reference (the first HOLDOVER fire at the settled close); a
 loss, a re-acquisition and a lock edge within one flywheel interval (the
 tick before the lock edge made in LOCKED), and a start from the average,
 flywheel and window registers that reset leaves alone, deposited before

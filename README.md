@@ -300,11 +300,12 @@ LOCK_COUNT 1, LOSS_COUNT 1, TOLERANCE 1, GLITCH_LEN 16; `test_wclk_params.py` (i
 parameters stop elaboration); `test_wclk_timeouts.py` (an acquisition from holdover that times out,
 silences longer than the period counter's range; defaults and 44.1 kHz); `test_wclk_glitch_bursts.py`
 (bursts of glitches one or two samples apart; defaults and GLITCH_LEN 16); `test_wclk_close.py`
-(a spurious edge 2 to 9 clocks after an accepted edge or the lock edge in LOCKED, with period
-steps that lower W and a next edge one clock past the close, compared with the model over the
+(a spurious edge 2 to 9 clocks after an accepted edge or the lock edge in LOCKED whose update
+lowers W (period steps), keeps it, or raises it (a climb of the average across a whole clock
+where W steps up), and a next edge one clock past the close, compared with the model over the
 whole run; at 50 MHz with GLITCH_LEN 1, at the defaults, and at two sets where that edge loses
-the lock: GLITCH_LEN 1 with LOSS_COUNT 1, and 50 MHz with 8 kHz nominal, TOLERANCE 1,
-GLITCH_LEN 1 and LOSS_COUNT 1);
+the lock within three clocks: GLITCH_LEN 1 with LOSS_COUNT 1, and 50 MHz with 8 kHz nominal,
+TOLERANCE 1, GLITCH_LEN 1 and LOSS_COUNT 1);
 `test_wclk_relock.py` (a loss, a re-acquisition by a faster word clock and a lock edge before
 the flywheel's fire, so that the tick before the lock edge was made in LOCKED: lock edges from
 P_int + 1 to just past the window close; at the defaults, at the 600 MHz set and at the

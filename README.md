@@ -244,8 +244,7 @@ What works on main today.
   wide and only in the states the specification names; with no word clock, the free-run tick
   timing (one clock wide, at least 64 clocks apart, the first tick `NOM_INT` clocks after enable,
   no gap above the bound). The tick timing with a word clock is not proved (see the known issues).
-- `make coverage BLOCKS=wclk_lock` (about 7 minutes on 3 workers, on a machine running other
-  builds beside it): every unit at 100 % of its line and branch points but the waived ones
+- `make coverage BLOCKS=wclk_lock` (the suite in 3 min 42 s on 6 workers): every unit at 100 % of its line and branch points but the waived ones
   (`tb/wclk_lock/coverage_waivers.txt`: 13 points of package functions evaluated only at
   elaboration, the state machine's unreachable `default` arm); toggle coverage 99.0 %.
 - `make mutants MUTANT_BLOCKS=wclk_lock` (about 3.5 minutes, two at once): 16 deliberate test

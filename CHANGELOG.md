@@ -3,12 +3,13 @@
 ## Unreleased
 
 - `wclk_lock`: at GLITCH_LEN 1 and LOSS_COUNT 1, an edge rejected two clocks after an accepted
-  edge or the lock edge that lowered W lost the lock before the flywheel had loaded the
-  settled window close, so the first HOLDOVER fire came one clock late (A_int plus the previous
-  W). The countdown now tracks the window bound through the third cycle after a re-phase
-  whatever the state. The top checker asserts the first fire after every reference at its
-  A_int + W; the model defines an edge within three clocks of a reference; the close tests
-  compare the whole run with the model and run two new sets with GLITCH_LEN 1 and LOSS_COUNT 1.
+  edge or the lock edge whose update changed W lost the lock before the flywheel had loaded the
+  settled window close, so the first HOLDOVER fire came at A_int plus the previous W: late
+  where the update lowered W, early where it raised it. The countdown now tracks the window bound
+  through the third cycle after a re-phase whatever the state. The top checker asserts the
+  first fire after every reference at its A_int + W; the model defines an edge within three
+  clocks of a reference; the close tests compare the whole run with the model, take updates
+  that lower, keep and raise W, and run two new sets with GLITCH_LEN 1 and LOSS_COUNT 1.
 - Documents: `tdm_port`'s count of extra reads of the last frame before the BCLK-loss silence
   frame, per frame rate.
 - `make pnr`: the report times setup and hold at both corners (WC and BC) and fails on any

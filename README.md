@@ -54,9 +54,10 @@ pytest and pytest-xdist.
 CI runs `bash .ci/run`: it installs what it needs (Debian packages `make`, `g++`, `ccache` if
 missing; the pinned Python packages), runs `make lint`, `make elab` and `make test`, and ends
 with a line `N passed, N failed`. A run of `bash .ci/run` on a clean clone of main with an
-empty `HOME` took 8 min 43 s on an otherwise idle 8-core machine (556 passed, 0 failed: 554
-tests and the lint and elab checks), most of it in Verilator builds, within the ten minutes it
-aims at; on fewer cores it takes longer.
+empty `HOME` took 13 min 18 s on an otherwise idle 8-core machine (563 passed, 0 failed: 561
+tests and the lint and elab checks), above the ten minutes it aims at (see the known issues);
+the tests take 4,709 s of worker time, 2,209 s of it in `test_snap_select.py`; on fewer cores
+it takes longer.
 
 ## Status
 
@@ -244,9 +245,10 @@ What works on main today.
   wide and only in the states the specification names; with no word clock, the free-run tick
   timing (one clock wide, at least 64 clocks apart, the first tick `NOM_INT` clocks after enable,
   no gap above the bound). The tick timing with a word clock is not proved (see the known issues).
-- `make coverage BLOCKS=wclk_lock` (the suite in 3 min 42 s on 6 workers): every unit at 100 % of its line and branch points but the waived ones
-  (`tb/wclk_lock/coverage_waivers.txt`: 13 points of package functions evaluated only at
-  elaboration, the state machine's unreachable `default` arm); toggle coverage 99.0 %.
+- `make coverage BLOCKS=wclk_lock` (the suite in 3 min 42 s on 6 workers): every unit at 100 %
+  of its line and branch points but the waived ones (`tb/wclk_lock/coverage_waivers.txt`: 13
+  points of package functions evaluated only at elaboration, the state machine's unreachable
+  `default` arm); toggle coverage 99.0 %.
 - `make mutants MUTANT_BLOCKS=wclk_lock` (about 3.5 minutes, two at once): 16 deliberate test
   bugs over every unit (8 control, 8 datapath), 16 killed, all by a bound checker; one first
   survived (a glitch pulse's clear lost) and is killed by the glitch-burst test added for it.
@@ -346,6 +348,11 @@ One list, a line and a reason each.
   converge, so that task is left out; simulation checks those bounds. The proofs also leave out
   `wclk_lock`'s lower gap bound of half a period, `tdm_rx`'s 64-clock spacing of `rx_frame` (it
   needs the pin-timing assumptions) and the value of each `sdout` bit.
+- `bash .ci/run` took 13 min 18 s on the 8-core machine it was last measured on, above the ten
+  minutes it aims at: the suite's 4,709 s of worker time would take about 10 minutes on 8
+  workers even if spread evenly, and lint, elab and the installs add about 1.5 minutes. An
+  earlier run of main, with two parameter sets fewer in `test_wclk_close.py` (196 s of worker
+  time now), took 8 min 43 s on another 8-core machine; the two machines were not compared.
 - `make coverage` measures no expression, condition or FSM coverage; four of its bins are hit by
   three runs or fewer (named in its report), so a change to those tests can lose them; the
   cover module reads internal signals of take control and crossfade control, so renaming them

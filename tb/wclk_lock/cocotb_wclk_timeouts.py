@@ -11,7 +11,7 @@ import zlib
 import cocotb
 import numpy as np
 
-from wclk_env import WclkBench, check, params_from_env
+from wclk_env import WclkBench, check, params_from_env, state_at
 from wclk_model import FRAC_W, State
 from wclk_stimulus import CLK_PERIOD_PS, seen, start_scenario
 
@@ -29,15 +29,6 @@ def state_changes(observed) -> list[tuple[int, int]]:
     return observed.outputs["lock_state"]
 
 
-def state_at(observed, cycle: int) -> int:
-    value = 0
-    for changed, state in state_changes(observed):
-        if changed > cycle:
-            break
-        value = state
-    return value
-
-
 def first_change_to(observed, state: int, after: int = 0) -> int | None:
     cycles = [cycle for cycle, value in state_changes(observed) if value == state and cycle > after]
     return cycles[0] if cycles else None
@@ -45,8 +36,8 @@ def first_change_to(observed, state: int, after: int = 0) -> int | None:
 
 def check_locked_by(observed, edges_ps) -> int:
     """LOCKED from the cycle after the edge LOCK_COUNT + 1 after the one that entered ACQUIRE."""
-    entered = int(seen(edges_ps[:1], PARAMS)[0])
-    lock_edge = int(seen(edges_ps[PARAMS.lock_count + 1 : PARAMS.lock_count + 2], PARAMS)[0])
+    entered = seen(edges_ps[:1], PARAMS)[0]
+    lock_edge = seen(edges_ps[PARAMS.lock_count + 1 : PARAMS.lock_count + 2], PARAMS)[0]
     locked_at = first_change_to(observed, State.LOCKED, entered)
     check(locked_at == lock_edge + 1, f"LOCKED from cycle {locked_at}, expected {lock_edge + 1}")
     return lock_edge
@@ -95,13 +86,13 @@ async def holdover_acquire_timeout(dut):
     single = scenario.wave.clock(single_at, period, 1)
     back_at = single_at + params.max_period + 3 * period
     later, _ = clock_48k(scenario, rng, back_at, params.lock_count + 6)
-    scenario.end = int(seen(later[-1:], PARAMS)[0]) + int(period) // 2
+    scenario.end = seen(later[-1:], PARAMS)[0] + int(period) // 2
     _, observed = await bench.run(scenario, "holdover, acquisition timeout")
 
     check_locked_by(observed, edges)
     holdover_from = first_change_to(observed, State.HOLDOVER)
     check(holdover_from is not None, "no HOLDOVER after the clock stopped")
-    single_seen = int(seen(single, PARAMS)[0])
+    single_seen = seen(single, PARAMS)[0]
     check(state_at(observed, single_seen + 1) == State.ACQUIRE, "the single edge did not start ACQUIRE")
     timeout_at = single_seen + params.max_period + 2
     errors = [cycle for cycle in observed.pulses["err_range"] if single_seen < cycle <= timeout_at]
@@ -115,7 +106,7 @@ async def holdover_acquire_timeout(dut):
         holdover == [(holdover_from, 1)],
         f"holdover changes {holdover} from HOLDOVER through the timeout, expected it high throughout",
     )
-    back_seen = int(seen(later[:1], PARAMS)[0])
+    back_seen = seen(later[:1], PARAMS)[0]
     held = held_period_int(observed, holdover_from + 1, back_seen)
     check(abs(held - period) < 2, f"held period {held} clocks, the clock's {period:.2f}")
     check_spacing(observed, holdover_from + 1, single_seen, held, "HOLDOVER before the single edge")
@@ -133,10 +124,10 @@ async def freerun_counter_saturation(dut):
     scenario = start_scenario(params)
     silence = params.count_max + SATURATED_CLOCKS
     edges, period = clock_48k(scenario, rng, float(silence), params.lock_count + 6)
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + int(period) // 2
+    scenario.end = seen(edges[-1:], PARAMS)[0] + int(period) // 2
     _, observed = await bench.run(scenario, "free run past the counter's range")
 
-    first_seen = int(seen(edges[:1], PARAMS)[0])
+    first_seen = seen(edges[:1], PARAMS)[0]
     check(
         [value for cycle, value in state_changes(observed) if cycle <= first_seen] == [0, State.FREERUN],
         "left FREERUN before the first edge",

@@ -66,7 +66,7 @@ def check_lock(observed, edges_ps, first_index: int = 0, params: Params = PARAMS
     """LOCKED from the cycle after the LOCK_COUNT-th in-window period after the seed: the edge
     LOCK_COUNT + 1 after the one that entered ACQUIRE. Returns the lock edge's cycle."""
     lock_index = first_index + params.lock_count + 1
-    lock_edge = int(seen(edges_ps[lock_index : lock_index + 1], PARAMS)[0])
+    lock_edge = seen(edges_ps[lock_index : lock_index + 1], PARAMS)[0]
     entered = seen(edges_ps[first_index : first_index + 1], PARAMS)[0]
     locked_at = [c for c in change_cycles(observed.outputs["lock_state"], State.LOCKED) if c > entered]
     check(bool(locked_at), f"never LOCKED; lock edge expected in cycle {lock_edge}")
@@ -136,7 +136,7 @@ async def lock_every_rate(dut):
         edges = scenario.wave.clock(
             400.0 + rng.uniform(0, period), period, count, rng=rng, jitter=jitter_clocks(params)
         )
-        scenario.end = int(seen(edges[-1:], PARAMS)[0]) + int(period) // 2
+        scenario.end = seen(edges[-1:], PARAMS)[0] + int(period) // 2
         trace, observed = await bench.run(scenario, f"{rate_hz} Hz")
         lock_edge = check_lock(observed, edges)
         check_latency(observed, edges, lock_edge)
@@ -162,7 +162,7 @@ async def lock_edge_phases(dut):
     for _ in range(60):
         scenario = start_scenario(params)
         edges = scenario.wave.clock(400.0 + rng.uniform(0, period), period, params.lock_count + 4)
-        scenario.end = int(seen(edges[-1:], PARAMS)[0]) + int(period) // 2
+        scenario.end = seen(edges[-1:], PARAMS)[0] + int(period) // 2
         trace = WclkModel(params).run(scenario.stimulus())
         branch = "made" if trace.events_of("lock_tick") else "skipped"
         found.setdefault(branch, (scenario, edges))
@@ -208,9 +208,9 @@ async def lock_edge_on_fire(dut):
     start = target - 1 - (params.glitch_len + 2) - span + 0.5
     scenario = start_scenario(params)
     edges = scenario.wave.clock(start, period, params.lock_count + 3, duty=40 / period)
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + int(params.nom_int) + 100
+    scenario.end = seen(edges[-1:], PARAMS)[0] + int(params.nom_int) + 100
     trace = WclkModel(params).run(scenario.stimulus())
-    lock_edge = int(seen(edges[lock_index : lock_index + 1], PARAMS)[0])
+    lock_edge = seen(edges[lock_index : lock_index + 1], PARAMS)[0]
     check(trace.events_of("lock") == [lock_edge], f"test error: model lock edges {trace.events_of('lock')}")
     check(trace.events_of("lock_tick") == [lock_edge], "test error: the model skips the lock edge's tick")
     model_before = max(t for t in trace.ticks if t <= lock_edge)
@@ -245,7 +245,7 @@ async def long_run(dut):
     scenario = start_scenario(params)
     count = params.lock_count + 2 + 1000
     edges = scenario.wave.clock(400.0 + rng.uniform(0, period), period, count, rng=rng, jitter=jitter_clocks(params))
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + int(period) // 2
+    scenario.end = seen(edges[-1:], PARAMS)[0] + int(period) // 2
     _, observed = await bench.run(scenario, "long run")
     lock_edge = check_lock(observed, edges)
     check_latency(observed, edges, lock_edge)
@@ -265,7 +265,7 @@ async def min_period(dut):
     params = PARAMS
     scenario = start_scenario(params)
     edges = scenario.wave.clock(300.5, 128.3, params.lock_count + 60)
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + 60
+    scenario.end = seen(edges[-1:], PARAMS)[0] + 60
     _, observed = await bench.run(scenario, "MIN_PERIOD")
     lock_edge = check_lock(observed, edges)
     check_latency(observed, edges, lock_edge)
@@ -280,7 +280,7 @@ async def slowest_rate(dut):
     period = params.max_period - half_width(params.max_period, params.tolerance) - 8.5
     scenario = start_scenario(params)
     edges = scenario.wave.clock(500.25, period, params.lock_count + 3)
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + 100
+    scenario.end = seen(edges[-1:], PARAMS)[0] + 100
     _, observed = await bench.run(scenario, "slowest rate")
     lock_edge = check_lock(observed, edges)
     check_latency(observed, edges, lock_edge)
@@ -298,7 +298,7 @@ async def lock_8k(dut):
     edges = scenario.wave.clock(
         500.0 + rng.uniform(0, 100), period, params.lock_count + 3, rng=rng, jitter=jitter_clocks(params)
     )
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + 100
+    scenario.end = seen(edges[-1:], PARAMS)[0] + 100
     _, observed = await bench.run(scenario, "8 kHz")
     lock_edge = check_lock(observed, edges)
     check_latency(observed, edges, lock_edge)
@@ -345,7 +345,7 @@ async def glitches(dut):
     for _ in range(2):
         scenario.wave.glitch(np.floor(t_edges[index] + 0.7 * period) + 0.5, params.glitch_len + 1)
         index += 1
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + int(period) // 2
+    scenario.end = seen(edges[-1:], PARAMS)[0] + int(period) // 2
     _, observed = await bench.run(scenario, "glitches")
     check_lock(observed, edges)
     check(
@@ -366,7 +366,7 @@ async def missing_edges(dut):
     base = params.lock_count + 3
     skip = [base + 1, base + 5, base + 12, base + 13]
     edges, period = locked_48k(scenario, rng, extra=params.lock_count + 30, skip=skip)
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + int(period) // 2
+    scenario.end = seen(edges[-1:], PARAMS)[0] + int(period) // 2
     _, observed = await bench.run(scenario, "missing edges")
     check_lock(observed, edges)
     check(len(observed.pulses["err_missing"]) >= 3, f"err_missing {observed.pulses['err_missing']}")
@@ -391,20 +391,20 @@ async def dropout(dut):
     edges, period = locked_48k(scenario, rng, extra=4)
     back = edges[-1] / CLK_PERIOD_PS + period * (params.loss_count + 18) + rng.uniform(0, period)
     later = scenario.wave.clock(back, period, params.lock_count + 5, rng=rng, jitter=jitter_clocks(params))
-    scenario.end = int(seen(later[-1:], PARAMS)[0]) + int(period) // 2
+    scenario.end = seen(later[-1:], PARAMS)[0] + int(period) // 2
     _, observed = await bench.run(scenario, "dropout")
     check_lock(observed, edges)
     holdover_from = change_cycles(observed.outputs["lock_state"], State.HOLDOVER)
     check(bool(holdover_from), "no HOLDOVER in the dropout")
     held = observed.outputs["period"][-1][1]
-    held_ticks = ticks_between(observed, holdover_from[0] + 1, int(seen(later[:1], PARAMS)[0]))
+    held_ticks = ticks_between(observed, holdover_from[0] + 1, seen(later[:1], PARAMS)[0])
     gaps = set(int(g) for g in np.diff(held_ticks))
     p_int = None
     for cycle, value in observed.outputs["period"]:
         if cycle <= holdover_from[0] + 2:
             p_int = value >> FRAC_W
     check(gaps <= {p_int, p_int + 1}, f"HOLDOVER intervals {sorted(gaps)}, the held P_int {p_int}")
-    check(state_at(observed, int(seen(later[:1], PARAMS)[0]) + 1) == State.ACQUIRE, "the returning clock did not start ACQUIRE")
+    check(state_at(observed, seen(later[:1], PARAMS)[0] + 1) == State.ACQUIRE, "the returning clock did not start ACQUIRE")
     check(observed.outputs["holdover"][-1][1] == 0 and held != 0, "not locked again after the dropout")
     check_lock(observed, later)
 
@@ -420,7 +420,7 @@ async def frequency_step(dut):
     new_period = params.clocks(44_100) * (1 + ppm_offset(rng))
     step_at = edges[-1] / CLK_PERIOD_PS + new_period
     later = scenario.wave.clock(step_at, new_period, 2 * params.lock_count + 14, rng=rng, jitter=jitter_clocks(params))
-    scenario.end = int(seen(later[-1:], PARAMS)[0]) + int(new_period) // 2
+    scenario.end = seen(later[-1:], PARAMS)[0] + int(new_period) // 2
     _, observed = await bench.run(scenario, "48 to 44.1 kHz")
     check_lock(observed, edges)
     lost = change_cycles(observed.outputs["lock_state"], State.HOLDOVER)
@@ -432,7 +432,7 @@ async def frequency_step(dut):
     check(state_at(observed, scenario.end - 1) == State.LOCKED, "not locked at 44.1 kHz")
     check(observed.outputs["rate"][-1][1] == Rate.R44K1, f"rate {observed.outputs['rate'][-1][1]} at 44.1 kHz")
     check(bool(lost), "the step did not lose the lock")
-    first_new = int(seen(later[:1], PARAMS)[0])
+    first_new = seen(later[:1], PARAMS)[0]
     # Within two periods at LOSS_COUNT = 2; each period of the new rate is at least one bad event.
     bound = max(2, params.loss_count) * int(new_period) + 10
     check(lost[0] - first_new <= bound, f"lost {lost[0] - first_new} clocks after the step, bound {bound}")
@@ -449,10 +449,10 @@ async def too_fast(dut):
     params = PARAMS
     scenario = start_scenario(params)
     edges = scenario.wave.clock(300.5, 100.0, 300)
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + 2 * params.nom_int + 10
+    scenario.end = seen(edges[-1:], PARAMS)[0] + 2 * params.nom_int + 10
     _, observed = await bench.run(scenario, "periods of 100 clocks")
     check(State.LOCKED not in [v for _, v in observed.outputs["lock_state"]], "locked to a clock too fast")
-    expected = [int(c) + 1 for c in seen(edges[1:], PARAMS)]
+    expected = [c + 1 for c in seen(edges[1:], PARAMS)]
     check(
         observed.pulses["err_range"] == expected,
         f"err_range {observed.pulses['err_range'][:4]}..., the edges give {expected[:4]}...",
@@ -482,9 +482,9 @@ async def too_slow(dut):
     period = params.max_period * 1.08
     scenario = start_scenario(params)
     edges = scenario.wave.clock(700.5, period, 3)
-    scenario.end = int(seen(edges[-1:], PARAMS)[0]) + params.max_period + 20
+    scenario.end = seen(edges[-1:], PARAMS)[0] + params.max_period + 20
     _, observed = await bench.run(scenario, "too slow")
-    expected = [int(c) + params.max_period + 2 for c in seen(edges, PARAMS)]
+    expected = [c + params.max_period + 2 for c in seen(edges, PARAMS)]
     check(observed.pulses["err_range"] == expected, f"err_range {observed.pulses['err_range']}, timeouts at {expected}")
     check(State.LOCKED not in [v for _, v in observed.outputs["lock_state"]], "locked to a clock too slow")
     check(state_at(observed, scenario.end - 1) == State.FREERUN, "not back in FREERUN after the timeout")
@@ -580,7 +580,7 @@ async def falling_edge_mode(dut):
     off = int(t_falls[params.lock_count + 8] + 0.5 * period)
     scenario.set(off, "enable", 0)
     scenario.set(off + 10, "enable", 1)
-    scenario.end = int(seen(falls[-1:], PARAMS)[0]) + int(period) // 2
+    scenario.end = seen(falls[-1:], PARAMS)[0] + int(period) // 2
     _, observed = await bench.run(scenario, "falling edge")
     lock_edge = check_lock(observed, falls)
     expected = [int(t) for t in sample_edge(falls) + params.glitch_len + 2 if lock_edge + 1 < t < off]

@@ -103,7 +103,7 @@ if { [sta::unit_scale_abbrev_suffix time] ne "ps" } {
 # corner and hold at the fast one, but sign-off asks for neither negative
 # setup nor negative hold slack at either corner.
 # ---------------------------------------------------------------------------
-set timing_checks [list]
+set timed_checks 0
 set no_path_slack 1e20
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
@@ -121,7 +121,7 @@ foreach corner {WC BC} {
       continue
     }
     set ${check}_wns_[string tolower $corner] $wns
-    lappend timing_checks $check $corner $wns $tns
+    incr timed_checks
     figure "$check WNS at $corner" [format "%.1f ps (worst slack)" $wns]
     figure "$check TNS at $corner" [format "%.1f ps" $tns]
     if { $wns < 0 || $tns < 0 } {
@@ -145,7 +145,7 @@ set flow_setup_ws [metric $final_metrics finish__timing__setup__ws]
 set flow_hold_ws [metric $final_metrics finish__timing__hold__ws]
 if { ![is_number $flow_setup_ws] || ![is_number $flow_hold_ws] } {
   fail "no worst setup or hold slack in $log_dir/6_report.json"
-} elseif { [llength $timing_checks] != 16 } {
+} elseif { $timed_checks != 4 } {
   fail "not every corner was timed, so the flow's worst slack was not compared"
 } else {
   set own_setup_ws [expr { min($setup_wns_wc, $setup_wns_bc) }]

@@ -13,8 +13,10 @@ import cocotb
 import numpy as np
 
 from wclk_env import WclkBench, check, params_from_env, state_at
-from wclk_model import AVG_SHIFT, FRAC_W, MIN_PERIOD, TOL_SHIFT, WINDOW_MARGIN, State, WclkModel, flywheel_fires
-from wclk_stimulus import sample_edge, start_scenario, to_ps
+from wclk_model import AVG_SHIFT, FRAC_W, MIN_PERIOD, TOL_SHIFT, State, flywheel_fires, iir_seed, iir_update
+from wclk_model import half_width as window_half_width
+from wclk_stimulus import seen as seen_cycles
+from wclk_stimulus import start_scenario, to_ps
 
 PARAMS = params_from_env()
 GLITCH = PARAMS.glitch_len
@@ -38,8 +40,8 @@ ENABLE_EDGE = 9
 
 
 def half_width(a_int: int) -> int:
-    """W of the specification's tolerance window."""
-    return WINDOW_MARGIN + ((a_int * PARAMS.tolerance) >> TOL_SHIFT)
+    """W of the specification's tolerance window at this set's TOLERANCE."""
+    return window_half_width(a_int, PARAMS.tolerance)
 
 
 def lock_period() -> int:
@@ -51,15 +53,15 @@ def lock_period() -> int:
 
 def spec_average(periods: list[int]) -> int:
     """A after a seed with the first period and an update with each of the others."""
-    state = periods[0] << (FRAC_W + AVG_SHIFT)
+    state = iir_seed(periods[0])
     for period in periods[1:]:
-        state = state - (state >> AVG_SHIFT) + (period << FRAC_W)
+        state = iir_update(state, period)
     return state >> AVG_SHIFT
 
 
 def seen(edge_ps: int) -> int:
-    """The cycle in which the glitch filter shows an edge: p + GLITCH_LEN + 1."""
-    return int(sample_edge([edge_ps])[0]) + GLITCH + 1
+    """The cycle in which the glitch filter shows one edge."""
+    return seen_cycles([edge_ps], PARAMS)[0]
 
 
 def free_run_ticks(until: int) -> list[int]:
